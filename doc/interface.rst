@@ -1,0 +1,236 @@
+=========================
+Deyang-IMD Interface
+=========================
+
+1 Overview
+==========
+
+The block has one clock, ``clk_i``, and one active-low asynchronous reset,
+``rst_ni``. Software programs a job over APB, the block reads the picture and
+the optional delta-QP map through an AXI4 read master, and it writes one
+syntax record and one recon record per CTU to two AXI4-Stream masters. Both
+variants have the same ports and register map.
+
+2 Ports
+=======
+
+The ports are listed in the following table. Bus ports are packed structs,
+declared in ``dy_pkg`` and passed to ``dy_imd_top`` as type parameters.
+
+=================================  ======  ======================================
+Port                               Dir     Description
+=================================  ======  ======================================
+``clk_i``                          in      clock, 575 MHz target
+``rst_ni``                         in      asynchronous reset, active low
+``apb_req_i``, ``apb_rsp_o``       in/out  APB4 slave, 12-bit address, 32-bit data
+``axi_req_o``, ``axi_rsp_i``       out/in  AXI4 read master (AR and R), 128-bit data
+``syn_req_o``, ``syn_rsp_i``       out/in  AXI4-Stream syntax master
+``rec_req_o``, ``rec_rsp_i``       out/in  AXI4-Stream recon master
+``irq_done_o``                     out     level interrupt, job done
+``irq_error_o``                    out     level interrupt, job error
+=================================  ======  ======================================
+
+The stream structs carry TDATA (128 bits), TLAST, TDEST (2 bits, tile index),
+TUSER (1 bit, first beat of a packet) and TVALID, and the response carries
+TREADY.
+
+3 Registers
+===========
+
+3.1 Access rules
+----------------
+
+Registers are 32 bits wide at word addresses. PREADY is asserted in the
+cycle after the access phase begins, so every access takes two cycles. PSTRB
+is ignored and every write is a full-word write. Reads are always served.
+Fields not listed read as zero.
+
+3.2 Register map
+----------------
+
+The register map is given in the following table. Access is RO (read only),
+RW (read and write), W1S (write one to set, reads zero) or W1C (write one to
+clear).
+
+==========  ================  ======  ==========================================
+Address     Name              Access  Fields
+==========  ================  ======  ==========================================
+0x000       ID                RO      0x4459_494D
+0x004       VERSION           RO      0x0001_0000
+0x008       CTRL              W1S     [0] START
+0x00C       STATUS            RO      [0] BUSY
+0x010       IRQ_ENABLE        RW      [0] DONE, [1] ERROR
+0x014       IRQ_STATUS        W1C     [0] DONE, [1] ERROR
+0x040       LUMA_BASE_LO      RW      [31:0] luma plane base
+0x044       LUMA_BASE_HI      RW      [7:0] luma plane base [39:32]
+0x048       CB_BASE_LO        RW      [31:0]
+0x04C       CB_BASE_HI        RW      [7:0]
+0x050       CR_BASE_LO        RW      [31:0]
+0x054       CR_BASE_HI        RW      [7:0]
+0x058       LUMA_STRIDE       RW      [15:0] bytes between luma rows
+0x05C       CHROMA_STRIDE     RW      [15:0] bytes between chroma rows
+0x060       PIC_SIZE          RW      [12:0] width, [28:16] height
+0x064       TILE_COLS         RW      [2:0] tile columns, 1 to 4
+0x068       PIC_QP            RW      [6:0] picture QP, two's complement
+0x06C       QPMAP_BASE_LO     RW      [31:0]
+0x070       QPMAP_BASE_HI     RW      [7:0]
+0x074       QPMAP_EN          RW      [0] use the delta-QP map
+0x078       JOB_TAG           RW      [3:0] job tag
+0x080       TH32              RW      [31:0] 32×32 threshold
+0x084       TH16              RW      [31:0] 16×16 threshold
+0x088       TH8               RW      [31:0] 8×8 threshold
+0x0A0       W_ZERO            RW      [11:0] UQ8.4 bits
+0x0A4       W_NZ              RW      [11:0]
+0x0A8       W_LAST            RW      [11:0]
+0x0AC       W_MAG1            RW      [11:0]
+0x0B0       W_MAG2            RW      [11:0]
+0x0B4       W_MAG3            RW      [11:0]
+0x0B8       W_MAG4            RW      [11:0]
+0x0BC       W_MPM0            RW      [11:0]
+0x0C0       W_MPM12           RW      [11:0]
+0x0C4       W_REM             RW      [11:0]
+0x0C8       W_SPLIT           RW      [11:0]
+0x0CC       W_PART            RW      [11:0]
+0x0D0       W_CDM             RW      [11:0]
+0x0D4       W_COTHER          RW      [11:0]
+0x100+8i    LAMBDA[i]         RW      [27:0] λ of QP i, UQ20.8
+0x104+8i    LAMBDA_SATD[i]    RW      [19:0] λ_SATD of QP i, UQ12.8
+==========  ================  ======  ==========================================
+
+Every RW register resets to zero. ``i`` runs from 0 to 51.
+
+3.3 Job control
+---------------
+
+A write of 1 to START while BUSY is low starts a job with the current
+register contents, and BUSY rises in the next cycle. Configuration writes
+(addresses 0x040 and up) while
+BUSY is high have no effect and return PSLVERR, and so does any access to an
+address not in the map. The job is done
+when both streams have accepted the last beat of the last CTU. BUSY then
+falls and IRQ_STATUS.DONE is set. ``irq_done_o`` is IRQ_STATUS.DONE AND
+IRQ_ENABLE.DONE, and ``irq_error_o`` likewise for ERROR.
+
+Plane samples are one byte each in the 8-bit variant and one 16-bit
+little-endian word each in the 10-bit variant, with bits 15:10 ignored. The
+delta-QP map holds one signed byte per CTU in picture raster order at
+``QPMAP_BASE + ctu_y × PicWidthInCtbs + ctu_x``. Bases and strides must be
+multiples of 16, and strides at least the row size in bytes.
+
+4 AXI4 Read Master
+==================
+
+Every burst is INCR with 16-byte beats (ARSIZE 4), at most 8 beats, and never
+crosses a 4 KB boundary. ARID equals the job tag. ARLOCK, ARCACHE, ARPROT and
+ARQOS are zero. At most 16 bursts are outstanding. RREADY is high outside
+reset, and read data whose RID differs from the job tag is dropped. Read data
+returns in order because one ID is used. RRESP is ignored by the datapath.
+
+5 Syntax Record
+===============
+
+5.1 Packet
+----------
+
+Each CTU produces one packet on the syntax stream with TDEST equal to its
+tile. TUSER is 1 on the first beat, and TLAST is 1 on the last beat. Packets
+of different tiles interleave only between regions.
+
+5.2 CTU header beat
+-------------------
+
+The first beat of every packet holds the fields of the following table.
+
+=========  =================================================================
+Bits       Field
+=========  =================================================================
+[3:0]      job tag
+[9:4]      CTU column in the picture
+[15:10]    CTU row in the picture
+[17:16]    tile
+[24:18]    CTU QP, two's complement
+[25]       split flag of the 64×64 CTU, always 1
+[29:26]    split flags of the four 32×32 nodes, z-order
+[45:30]    split flags of the sixteen 16×16 nodes, z-order (node k of region r
+           at bit 30 + 4r + k)
+[127:46]   zero
+=========  =================================================================
+
+Split flags of nodes with no in-picture sample are zero. Split flags of forced
+nodes are 1.
+
+5.3 CU beat
+-----------
+
+Each CU follows in decoding order as one beat, then the coefficient beats of
+its coded TUs. The CU beat holds the fields of the following table.
+
+=========  =================================================================
+Bits       Field
+=========  =================================================================
+[2:0]      CU column inside the CTU, in 8-sample units
+[5:3]      CU row inside the CTU, in 8-sample units
+[7:6]      log2 CU size minus 3
+[8]        part_mode NxN
+[12:9]     cbf_luma of TU 0 to 3 (only bit 9 for 2Nx2N)
+[13]       cbf_cb
+[14]       cbf_cr
+[17:15]    intra_chroma_pred_mode (4 for DM, 0 for planar)
+[23:18]    chroma prediction mode
+[24+16k +: 16]  PU k (k = 0 to 3, zero for PUs that do not exist):
+           [5:0] luma mode, [6] prev_intra_luma_pred_flag, [8:7] mpm_idx,
+           [13:9] rem_intra_luma_pred_mode
+[127:88]   zero
+=========  =================================================================
+
+5.4 Coefficient beats
+---------------------
+
+Each TU with cbf 1 follows in the order luma TU 0 to 3, Cb, Cr. Its N×N
+levels are in scan order (specification section 5.4), eight per beat,
+16-bit two's complement, level ``i`` at bits ``[16 × (i mod 8) +: 16]`` of
+beat ``i / 8``.
+
+6 Recon Record
+==============
+
+Each CTU produces one packet on the recon stream with TDEST equal to its tile,
+TUSER 1 on the first beat and TLAST 1 on the last. The first beat holds the
+same fields as bits [25:0] of the syntax CTU header. Each region with an
+in-picture sample then follows in z-order as a region header beat and its
+samples.
+
+The region header beat holds the fields of the following table.
+
+=========  =================================================================
+Bits       Field
+=========  =================================================================
+[1:0]      region index
+[2]        split flag of the 32×32 node
+[6:3]      split flags of its 16×16 nodes
+[7+7k +: 7]  decoder QpY of the CU covering 8×8 block k (z-order in the
+           region, k = 0 to 15), two's complement, zero outside the picture
+[127:119]  zero
+=========  =================================================================
+
+The samples follow as luma 32×32, then Cb 16×16, then Cr 16×16, each in
+raster order. The 8-bit variant packs 16 samples of 8 bits per beat and the
+10-bit variant 8 samples of 16 bits (zero-extended), sample ``i`` in the
+lowest lanes first. Samples outside the picture are zero.
+
+7 Ordering and Shared Resources
+===============================
+
+The table below gives the outcome wherever two requests meet on one resource.
+
+==========================================  =====================================
+Case                                        Outcome
+==========================================  =====================================
+APB configuration write while BUSY          no effect, PSLVERR
+START written while BUSY                    ignored
+AXI read data of another RID                dropped, RREADY stays high
+Records of different tiles on one stream    interleaved at region boundaries only,
+                                            order between tiles is free
+Records of one tile                         CTU raster order inside the tile
+Syntax and recon streams                    independent, either may run ahead
+==========================================  =====================================
