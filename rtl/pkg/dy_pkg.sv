@@ -409,6 +409,7 @@ package dy_pkg;
 
   typedef struct packed {
     dy_tile_t                tile;
+    logic                    buffer;    // region store buffer holding it
     dy_ctu_coord_t           ctu_x;
     dy_ctu_coord_t           ctu_y;
     dy_qp_t                  qp;
@@ -421,14 +422,19 @@ package dy_pkg;
     dy_blk_info_t [15:0]     blk;
   } dy_region_info_t;
 
-  // Region store read, answered one cycle later
+  // Region store read, answered one cycle later. A coefficient read returns
+  // scan positions 16*beat to 16*beat+15 of the TU at (x4, y4) of size level.
+  // A recon read returns samples 4*x4 to 4*x4+15 of row 4*y4+beat[1:0].
+  // Positions are region-relative, in the plane's 4-sample units.
   typedef struct packed {
     dy_tile_t   tile;
     logic       buffer;
     logic       is_coef;
     dy_plane_e  plane;
-    logic [5:0] row;     // luma 0..31, chroma 0..15
-    logic [1:0] col16;   // 16-entry group in the row
+    dy_level_t  level;
+    logic [2:0] x4;
+    logic [2:0] y4;
+    logic [5:0] beat;
   } dy_region_rd_t;
 
   typedef struct packed {
