@@ -126,6 +126,15 @@ ARQOS are zero. At most 16 bursts are outstanding. RREADY is high outside
 reset, and read data whose RID differs from the job tag is dropped. Read data
 returns in order because one ID is used. RRESP is ignored by the datapath.
 
+4.1 Reset and job tags
+----------------------
+
+Read data of bursts issued before a reset of the block can still arrive after
+it. The fetch drops every read beat while no job is running, whatever its RID,
+and during a job every beat whose RID differs from the job tag. Software must
+step JOB_TAG by one, modulo 16, for every job, so a stale beat would have to
+outlive fifteen later jobs to be taken as data.
+
 5 Syntax Record
 ===============
 
@@ -232,5 +241,7 @@ AXI read data of another RID                dropped, RREADY stays high
 Records of different tiles on one stream    interleaved at region boundaries only,
                                             order between tiles is free
 Records of one tile                         CTU raster order inside the tile
+Lead between tiles                          a CTU of row r + 2 leaves only after
+                                            every tile's row r has left
 Syntax and recon streams                    independent, either may run ahead
 ==========================================  =====================================

@@ -58,6 +58,12 @@ division), as H.265 uniform spacing defines it. Tile context ``t`` processes
 tile column ``t`` and walks its CTUs in raster order inside the tile. Contexts
 ``n`` to 3 stay idle.
 
+A tile never runs more than one CTU row ahead of the slowest active tile. A
+tile context starts a CTU of row ``r + 2`` only after the packer has sent the
+last region of every CTU of row ``r`` of every active tile. This bounds the
+buffering a downstream filter needs when it works across tile edges, because
+beats of all tiles share one stream.
+
 A CTU is four 32×32 regions in z-order. A region with no sample inside the
 picture is skipped. The 64×64 level is always split.
 
@@ -289,8 +295,21 @@ CUs, and every CU of a CTU with no coded TU, have QpY equal to the predicted
 QP, which is the QpY of the last CU of the tile's previous CTU, or the picture
 QP for the first CTU of a tile. All other CUs have QpY equal to the CTU QP.
 
-9 Scheduling and Hazards
-========================
+9 Descriptor Check
+==================
+
+The descriptor is checked at START. The job does not start, and the error
+status is set, when the width or height is zero, above 4,096 or not a
+multiple of 8, the tile count is outside 1 to 4, the QP is outside the
+variant's range, a base or stride is not a multiple of 16, a stride is below
+the row size, or, with two or more tile columns, a tile column is narrower
+than four CTUs. The column width is counted in whole CTUs as H.265 counts it,
+so 1,000 samples with four columns is accepted (the last column holds 232
+samples inside the picture), while 960 with four columns is rejected. One
+tile column has no minimum, so a 128×128 picture is accepted.
+
+10 Scheduling and Hazards
+=========================
 
 The decisions above do not depend on timing. The hardware evaluates a node's
 unsplit candidate in parallel with its first child, using the neighbors

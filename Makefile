@@ -1,0 +1,44 @@
+# =============================================================================
+# Makefile : lint, elaboration and tests of Deyang-IMD
+# =============================================================================
+
+VARIANTS  := 8b 10b
+BUILD     := build
+VERILATOR ?= verilator
+SLANG     ?= slang
+YOSYS     ?= yosys
+PYTHON    ?= python3
+
+.PHONY: all lint elab test clean
+all: lint elab test
+
+# -----------------------------------------------------------------------------
+# Lint
+# -----------------------------------------------------------------------------
+
+lint: $(addprefix lint-verilator-,$(VARIANTS)) $(addprefix lint-slang-,$(VARIANTS))
+
+lint-verilator-%:
+	$(VERILATOR) --lint-only -Wall --top-module dy_imd_$* rtl/lint/waivers.vlt -f rtl/dy_imd_$*.f
+
+lint-slang-%:
+	$(SLANG) -Wextra -Werror --top dy_imd_$* -f rtl/dy_imd_$*.f
+
+# -----------------------------------------------------------------------------
+# Elaboration in Yosys
+# -----------------------------------------------------------------------------
+
+elab: $(addprefix elab-,$(VARIANTS))
+
+elab-%:
+	mkdir -p $(BUILD)/elab
+	VARIANT=$* $(YOSYS) -q -l $(BUILD)/elab/elab_$*.log -c syn/elab.tcl
+
+# -----------------------------------------------------------------------------
+# Tests
+# -----------------------------------------------------------------------------
+
+include dv/tests.mk
+
+clean:
+	rm -rf $(BUILD)
