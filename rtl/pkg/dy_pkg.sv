@@ -509,4 +509,24 @@ package dy_pkg;
   localparam logic [1:0] AxiRespDecerr = 2'b11;
   localparam logic [1:0] AxiBurstIncr  = 2'b01;
 
+  // ===========================================================================
+  // Fetch read bursts
+  // ===========================================================================
+
+  // Read burst in flight, queued in issue order
+  typedef struct packed {
+    logic          qpmap;      // QP-map beat, else plane samples
+    dy_tile_t      tile;
+    logic          half;
+    dy_plane_e     plane;
+    logic [5:0]    row;        // row in the CTU plane
+    logic [2:0]    beat;       // first beat in the row
+    logic [2:0]    len;        // beats minus one
+    logic          group_end;  // ends row 3 of a 4-row group
+    logic          ctu_end;    // ends the CTU
+    logic [3:0]    width8;     // in-picture luma width, 8-sample units
+    logic [3:0]    byte_sel;   // QP byte in the beat
+    dy_addr_t      addr;
+  } dy_fetch_burst_t;
+
 endpackage
