@@ -1,0 +1,3 @@
+rtl/pkg/dy_pkg.sv
++incdir+dv/model
+dv/model/dy_model_pkg.sv

@@ -1,0 +1,29 @@
+# =============================================================================
+# model.mk : lint and self-check of the reference model
+# =============================================================================
+
+BUILD       ?= build
+VERILATOR   ?= verilator
+SLANG       ?= slang
+MODEL_BUILD := $(BUILD)/model
+MODEL_SRC   := dv/model/dy_model.vlt -f dv/model/dy_model.f dv/model/dy_model_selftest.sv
+
+.PHONY: model-lint model-selftest model-hevc
+
+model-lint:
+	$(VERILATOR) --lint-only -Wall --top-module dy_model_selftest $(MODEL_SRC)
+	$(SLANG) -Wextra -Werror --top dy_model_selftest -f dv/model/dy_model.f dv/model/dy_model_selftest.sv
+
+model-selftest:
+	$(VERILATOR) --binary -Wall -j 0 --top-module dy_model_selftest -CFLAGS -O1 \
+	  -Mdir $(MODEL_BUILD)/obj_selftest -o selftest $(MODEL_SRC)
+	$(MODEL_BUILD)/obj_selftest/selftest +cases=dv/tests/cases
+
+# Every picture of the self-check as an H.265 stream through ffmpeg
+model-hevc: model-selftest
+	rm -rf $(MODEL_BUILD)/streams
+	mkdir -p $(MODEL_BUILD)/streams
+	$(MODEL_BUILD)/obj_selftest/selftest +cases=dv/tests/cases +stream_dir=$(MODEL_BUILD)/streams
+	for dump in $(MODEL_BUILD)/streams/*.syn; do \
+	  python3 dv/model/dy_hevc_stream.py $$dump $${dump%.syn}_rec.yuv || exit 1; \
+	done
