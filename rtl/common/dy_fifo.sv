@@ -62,7 +62,7 @@ module dy_fifo #(
 
 `ifndef SYNTHESIS
   a_no_overflow  : assert property (@(posedge clk_i) disable iff (!rst_ni)
-                                    count_q <= CountWidth'(Depth));
+                                    32'(count_q) <= Depth);
   a_out_stable   : assert property (@(posedge clk_i) disable iff (!rst_ni)
                                     out_valid_o && !out_ready_i |=> out_valid_o);
 `endif

@@ -5,38 +5,723 @@
 module dy_pred
   import dy_pkg::*;
 #(
-  parameter dy_cfg_t Cfg = DyCfg10bit
+    parameter dy_cfg_t Cfg = DyCfg10bit
 ) (
-  input  logic                        clk_i,
-  input  logic                        rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  input  dy_ctu_ctx_t [NumTiles-1:0]  ctu_ctx_i,
-  input  dy_weights_t                 weights_i,
+    input dy_ctu_ctx_t [NumTiles-1:0] ctu_ctx_i,
+    // Only the mode-bit weights are read here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input dy_weights_t                weights_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
-  input  logic                        pass_valid_i,
-  output logic                        pass_ready_o,
-  input  dy_pass_t                    pass_i,
+    input  logic     pass_valid_i,
+    output logic     pass_ready_o,
+    input  dy_pass_t pass_i,
 
-  output logic                        ref_req_valid_o,
-  output dy_ref_req_t                 ref_req_o,
-  input  dy_ref_set_t                 ref_rsp_i,
+    output logic        ref_req_valid_o,
+    output dy_ref_req_t ref_req_o,
+    input  dy_ref_set_t ref_rsp_i,
 
-  output logic                        md_req_valid_o,
-  input  logic                        md_req_ready_i,
-  output dy_md_req_t                  md_req_o,
-  input  logic                        md_rsp_valid_i,
-  input  dy_md_rsp_t                  md_rsp_i,
+    output logic       md_req_valid_o,
+    input  logic       md_req_ready_i,
+    output dy_md_req_t md_req_o,
+    input  logic       md_rsp_valid_i,
+    input  dy_md_rsp_t md_rsp_i,
 
-  output logic                        pred_wr_valid_o,
-  output dy_pred_wr_t                 pred_wr_o,
+    output logic        pred_wr_valid_o,
+    output dy_pred_wr_t pred_wr_o,
 
-  output logic                        rmd_valid_o,
-  output dy_rmd_rsp_t                 rmd_o,
+    output logic        rmd_valid_o,
+    output dy_rmd_rsp_t rmd_o,
 
-  output logic                        pass_done_valid_o,
-  output dy_pass_t                    pass_done_o,
+    output logic     pass_done_valid_o,
+    output dy_pass_t pass_done_o,
 
-  output logic                        busy_o
+    output logic busy_o
 );
+
+  // ===========================================================================
+  // Parameters and types
+  // ===========================================================================
+
+  localparam int unsigned NumLanes = PredSamples;
+  localparam int unsigned HalfLanes = NumLanes / 2;
+  localparam int unsigned MainLow = 32;  // main[-32..65]
+  localparam int unsigned MainSize = 98;
+  localparam int unsigned PairLow = 4;  // second 4x4 mode, main[-4..9]
+  localparam int unsigned PairSize = 14;
+  localparam int unsigned CtxDepth = 3;
+  localparam int unsigned OutDepth = 6;
+  localparam int unsigned RateWidth = LambdaSatdW;
+  localparam int unsigned ResidualWidth = SampleWidth + 1;
+  localparam int unsigned CreditWidth = 3;
+  localparam int unsigned NumRdoCand = Cfg.NumRdoCand;
+
+  typedef logic [RateWidth-1:0] rate_t;
+  typedef logic [ResidualWidth-1:0] residual_t;
+  typedef logic [CreditWidth-1:0] credit_t;
+  typedef logic [2:0] beat_index_t;
+
+  typedef enum logic [1:0] {
+    ShapeQuad    = 2'd0,  // 4x4
+    ShapeEight   = 2'd1,  // 8 wide, 4 rows
+    ShapeSixteen = 2'd2,  // 16 wide, 2 rows
+    ShapeRow     = 2'd3   // 32 wide, 1 row
+  } shape_e;
+
+  typedef struct packed {
+    logic              planar;
+    logic              dc;
+    logic              vertical;
+    logic signed [6:0] angle;
+  } mode_info_t;
+
+  typedef struct packed {
+    dy_pass_t         pass;
+    logic             rmd;
+    logic             quad;         // 4x4 RMD pass, two list entries
+    logic             second;       // list entry cand + 1 exists
+    shape_e           shape;
+    beat_index_t      last_beat;
+    logic             edge_filter;
+    mode_info_t [1:0] mode_info;
+    dy_mode_t [1:0]   mode;
+    dy_sample_t       corner;
+    dy_sample_t       top_right;
+    dy_sample_t       bottom_left;
+    dy_sample_t       dc_value;
+    rate_t [1:0]      rate;
+    dy_mode_t [2:0]   mpm;
+    logic [2:0]       num;
+  } pass_info_t;
+
+  typedef struct packed {
+    dy_sample_t [MainSize-1:0] main;
+    dy_sample_t [PairSize-1:0] pair;
+    pass_info_t                info;
+  } ctx_t;
+
+  typedef struct packed {
+    pass_info_t info;
+    logic [4:0] wr_beat;
+    logic       last;
+    logic       pushes_two;
+    logic       push;
+    logic       bottom;
+    logic       add_rate;
+  } beat_t;
+
+  typedef struct packed {
+    dy_pass_t       pass;
+    logic           rmd;
+    logic           quad;
+    logic           second;
+    logic           accumulate;
+    logic           add_rate;
+    logic           last;
+    dy_mode_t [1:0] mode;
+    rate_t [1:0]    rate;
+    dy_mode_t [2:0] mpm;
+    logic [2:0]     num;
+  } satd_tag_t;
+
+  typedef struct packed {
+    dy_pred_wr_t wr;
+    logic        dual;
+  } out_entry_t;
+
+  // ===========================================================================
+  // Pass accept and reference read
+  // ===========================================================================
+
+  logic           ctx_push;
+  logic           ctx_pop;
+  logic           ctx_valid;
+  ctx_t           ctx_in;
+  ctx_t           ctx_head;
+  logic     [1:0] ctx_count;
+  logic           build_valid_q;
+  dy_pass_t       build_pass_q;
+  logic           pass_accept;
+  logic           ctx_ready;
+
+  assign pass_ready_o = (32'(ctx_count) + 32'(build_valid_q)) < CtxDepth;
+  assign pass_accept = pass_valid_i && pass_ready_o;
+
+  assign ref_req_valid_o = pass_accept;
+  assign ref_req_o.tile = pass_i.tile;
+  always_comb begin
+    ref_req_o.slot = dy_ref_slot_t'(pass_i.level);
+    if (pass_i.kind == PassChroma) begin
+      ref_req_o.slot = (pass_i.plane == PlaneCb) ? dy_ref_slot_t'(SlotCb) : dy_ref_slot_t'(SlotCr);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      build_valid_q <= 1'b0;
+    end else begin
+      build_valid_q <= pass_accept;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pass_accept) begin
+      build_pass_q <= pass_i;
+    end
+  end
+
+  // ===========================================================================
+  // Pass context build
+  // ===========================================================================
+
+  logic [1:0]      build_planar;
+  logic [1:0]      build_dc;
+  logic [1:0]      build_vertical;
+  logic [1:0][6:0] build_angle;
+
+  dy_pred_ctx #(
+      .MainLow  (MainLow),
+      .MainSize (MainSize),
+      .PairLow  (PairLow),
+      .PairSize (PairSize),
+      .RateWidth(RateWidth)
+  ) u_ctx (
+      .kind_i        (build_pass_q.kind),
+      .level_i       (build_pass_q.level),
+      .cand_i        (build_pass_q.cand),
+      .mode_i        (build_pass_q.mode),
+      .ref_i         (ref_rsp_i),
+      .lambda_satd_i (ctu_ctx_i[build_pass_q.tile].lambda_satd),
+      .weight_mpm0_i (weights_i.mpm0),
+      .weight_mpm12_i(weights_i.mpm12),
+      .weight_rem_i  (weights_i.rem),
+      .main_o        (ctx_in.main),
+      .pair_o        (ctx_in.pair),
+      .rmd_o         (ctx_in.info.rmd),
+      .quad_o        (ctx_in.info.quad),
+      .second_o      (ctx_in.info.second),
+      .edge_filter_o (ctx_in.info.edge_filter),
+      .mode_o        (ctx_in.info.mode),
+      .planar_o      (build_planar),
+      .dc_o          (build_dc),
+      .vertical_o    (build_vertical),
+      .angle_o       (build_angle),
+      .corner_o      (ctx_in.info.corner),
+      .top_right_o   (ctx_in.info.top_right),
+      .bottom_left_o (ctx_in.info.bottom_left),
+      .dc_value_o    (ctx_in.info.dc_value),
+      .rate_o        (ctx_in.info.rate)
+  );
+
+  always_comb begin
+    ctx_in.info.pass = build_pass_q;
+    ctx_in.info.mpm  = ref_rsp_i.cand.mpm;
+    ctx_in.info.num  = ref_rsp_i.cand.num;
+    for (int h = 0; h < 2; h++) begin
+      ctx_in.info.mode_info[h].planar   = build_planar[h];
+      ctx_in.info.mode_info[h].dc       = build_dc[h];
+      ctx_in.info.mode_info[h].vertical = build_vertical[h];
+      ctx_in.info.mode_info[h].angle    = build_angle[h];
+    end
+
+    case (build_pass_q.level)
+      Level4: begin
+        ctx_in.info.shape     = ShapeQuad;
+        ctx_in.info.last_beat = 3'd0;
+      end
+      Level8: begin
+        ctx_in.info.shape     = ShapeEight;
+        ctx_in.info.last_beat = 3'd1;
+      end
+      Level16: begin
+        ctx_in.info.shape     = ctx_in.info.rmd ? ShapeEight : ShapeSixteen;
+        ctx_in.info.last_beat = 3'd7;
+      end
+      default: begin
+        ctx_in.info.shape     = ctx_in.info.rmd ? ShapeEight : ShapeRow;
+        ctx_in.info.last_beat = 3'd7;
+      end
+    endcase
+  end
+
+  assign ctx_push = build_valid_q;
+
+  dy_fifo #(
+      .data_t(ctx_t),
+      .Depth (CtxDepth)
+  ) u_ctx_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (ctx_push),
+      .in_ready_o (ctx_ready),
+      .in_data_i  (ctx_in),
+      .out_valid_o(ctx_valid),
+      .out_ready_i(ctx_pop),
+      .out_data_o (ctx_head),
+      .count_o    (ctx_count)
+  );
+
+  // ===========================================================================
+  // Beat issue
+  // ===========================================================================
+
+  logic                       current_valid_q;
+  pass_info_t                 current_q;
+  beat_index_t                current_index_q;
+  logic                       beat_valid;
+  pass_info_t                 beat_info;
+  beat_index_t                beat_index;
+  beat_t                      beat;
+  logic        [         4:0] origin_x;
+  logic        [         4:0] origin_y;
+  logic        [         1:0] beat_pushes;
+  logic                       credit_ok;
+  logic                       issue;
+  credit_t                    credit_q;
+  credit_t                    credit_drained;
+  dy_sample_t  [MainSize-1:0] main_q;
+  dy_sample_t  [PairSize-1:0] pair_q;
+  logic                       quad_q;
+
+  assign beat_valid = current_valid_q || ctx_valid;
+  assign beat_info  = current_valid_q ? current_q : ctx_head.info;
+  assign beat_index = current_valid_q ? current_index_q : '0;
+
+  // Beat origin in the block
+  always_comb begin
+    logic [1:0] strip;
+    strip    = beat_info.pass.strip;
+    origin_x = '0;
+    origin_y = '0;
+    case (beat_info.pass.level)
+      Level4: begin
+        origin_x = '0;
+        origin_y = '0;
+      end
+      Level8: begin
+        origin_y = {2'd0, beat_index[0], 2'd0};
+      end
+      Level16: begin
+        if (beat_info.rmd) begin
+          origin_x = {1'b0, beat_index[1], 3'd0};
+          origin_y = {1'b0, beat_index[2], beat_index[0], 2'd0};
+        end else begin
+          origin_y = {1'b0, beat_index, 1'b0};
+        end
+      end
+      default: begin
+        if (beat_info.rmd) begin
+          origin_x = {beat_index[2:1], 3'd0};
+          origin_y = {strip, beat_index[0], 2'd0};
+        end else begin
+          origin_y = {strip, beat_index};
+        end
+      end
+    endcase
+  end
+
+  always_comb begin
+    beat.info    = beat_info;
+    beat.wr_beat = {2'd0, beat_index};
+    if (!beat_info.rmd && beat_info.pass.level == Level32) begin
+      beat.wr_beat = {beat_info.pass.strip, beat_index};
+    end
+    beat.last = (beat_index == beat_info.last_beat);
+    beat.push = !beat_info.rmd || (beat_info.pass.level <= Level8);
+    beat.pushes_two = beat_info.quad && beat_info.second;
+    beat.bottom = beat_index[0];
+    beat.add_rate   = beat_info.quad
+                    || (beat_index == 3'd1
+                        && (beat_info.pass.level != Level32 || beat_info.pass.strip == 2'd0));
+    beat_pushes = beat.push ? (beat.pushes_two ? 2'd2 : 2'd1) : 2'd0;
+  end
+
+  // The output FIFO drains one write per cycle and has no back pressure.
+  // credit_q predicts its occupancy, counted in writes, when the beat issued
+  // now reaches it, so a beat issues only if that write still fits.
+  assign credit_drained = credit_q - credit_t'(credit_q != '0);
+  assign credit_ok      = (32'(credit_drained) + 32'(beat_pushes)) <= OutDepth - 1;
+
+  assign md_req_valid_o = beat_valid && credit_ok && beat_info.rmd;
+  assign issue          = beat_valid && credit_ok && (!beat_info.rmd || md_req_ready_i);
+  assign ctx_pop        = issue && !current_valid_q;
+
+  always_comb begin
+    md_req_o.tile  = beat_info.pass.tile;
+    md_req_o.plane = PlaneY;
+    md_req_o.blk_x = beat_info.pass.x4[3:1] + origin_x[4:3];
+    md_req_o.blk_y = beat_info.pass.y4 + 4'(origin_y[4:2]);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      current_valid_q <= 1'b0;
+      current_index_q <= '0;
+      credit_q        <= '0;
+    end else begin
+      credit_q <= credit_drained + (issue ? credit_t'(beat_pushes) : '0);
+      if (issue) begin
+        if (beat.last) begin
+          current_valid_q <= 1'b0;
+        end else begin
+          current_valid_q <= 1'b1;
+          current_index_q <= beat_index + 3'd1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ctx_pop) begin
+      current_q <= ctx_head.info;
+      main_q    <= ctx_head.main;
+      pair_q    <= ctx_head.pair;
+      quad_q    <= ctx_head.info.quad;
+    end
+  end
+
+  // ===========================================================================
+  // Beat pipeline
+  // ===========================================================================
+
+  // Stages: tap (m), product (p), sample (s), residual (r)
+  logic  m_valid_q;
+  logic  p_valid_q;
+  logic  s_valid_q;
+  logic  r_valid_q;
+  beat_t m_beat_q;
+  beat_t p_beat_q;
+  beat_t s_beat_q;
+  beat_t r_beat_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      m_valid_q <= 1'b0;
+      p_valid_q <= 1'b0;
+      s_valid_q <= 1'b0;
+      r_valid_q <= 1'b0;
+      busy_o    <= 1'b0;
+    end else begin
+      m_valid_q <= issue;
+      p_valid_q <= m_valid_q;
+      s_valid_q <= p_valid_q;
+      r_valid_q <= s_valid_q;
+      busy_o    <= issue;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue) begin
+      m_beat_q <= beat;
+    end
+    if (m_valid_q) begin
+      p_beat_q <= m_beat_q;
+    end
+    if (p_valid_q) begin
+      s_beat_q <= p_beat_q;
+    end
+    if (s_valid_q) begin
+      r_beat_q <= s_beat_q;
+    end
+  end
+
+  // ===========================================================================
+  // Sample lanes
+  // ===========================================================================
+
+  dy_sample_t [MainSize-1:0] pair_expanded;
+  dy_sample_t [MainSize-1:0] upper_main;
+  dy_sample_t [NumLanes-1:0] sample;
+
+  always_comb begin
+    pair_expanded = '0;
+    pair_expanded[MainLow-PairLow+:PairSize] = pair_q;
+  end
+
+  assign upper_main = quad_q ? pair_expanded : main_q;
+
+  for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane
+    logic [4:0] lane_x;
+    logic [4:0] lane_y;
+    mode_info_t lane_mode;
+
+    always_comb begin
+      case (beat_info.shape)
+        ShapeQuad: begin
+          lane_x = 5'(lane % 4);
+          lane_y = 5'((lane % 16) / 4);
+        end
+        ShapeEight: begin
+          lane_x = 5'(lane % 8);
+          lane_y = 5'(lane / 8);
+        end
+        ShapeSixteen: begin
+          lane_x = 5'(lane % 16);
+          lane_y = 5'(lane / 16);
+        end
+        default: begin
+          lane_x = 5'(lane);
+          lane_y = 5'd0;
+        end
+      endcase
+      lane_x = lane_x + origin_x;
+      lane_y = lane_y + origin_y;
+      lane_mode = (lane >= HalfLanes && beat_info.quad) ? beat_info.mode_info[1]
+                                                         : beat_info.mode_info[0];
+    end
+
+    dy_pred_lane #(
+        .Cfg     (Cfg),
+        .MainLow (MainLow),
+        .MainSize(MainSize)
+    ) u_lane (
+        .clk_i         (clk_i),
+        .issue_i       (issue),
+        .x_i           (lane_x),
+        .y_i           (lane_y),
+        .level_i       (beat_info.pass.level),
+        .planar_i      (lane_mode.planar),
+        .dc_i          (lane_mode.dc),
+        .vertical_i    (lane_mode.vertical),
+        .angle_i       (lane_mode.angle),
+        .edge_filter_i (beat_info.edge_filter),
+        .tap_en_i      (m_valid_q),
+        .main_i        ((lane >= HalfLanes) ? upper_main : main_q),
+        .product_en_i  (p_valid_q),
+        .top_right_i   (p_beat_q.info.top_right),
+        .bottom_left_i (p_beat_q.info.bottom_left),
+        .sample_en_i   (s_valid_q),
+        .sample_level_i(s_beat_q.info.pass.level),
+        .corner_i      (s_beat_q.info.corner),
+        .dc_value_i    (s_beat_q.info.dc_value),
+        .sample_o      (sample[lane])
+    );
+  end
+
+  // ===========================================================================
+  // Originals
+  // ===========================================================================
+
+  // The MD store answers in the product stage. Two registers line the
+  // originals up with the predicted samples.
+  dy_md_rsp_t orig_s_q;
+  dy_md_rsp_t orig_r_q;
+
+  always_ff @(posedge clk_i) begin
+    if (md_rsp_valid_i) begin
+      orig_s_q <= md_rsp_i;
+    end
+    if (s_valid_q && s_beat_q.info.rmd) begin
+      orig_r_q <= orig_s_q;
+    end
+  end
+
+  // ===========================================================================
+  // Residual and SATD
+  // ===========================================================================
+
+  residual_t [NumLanes-1:0] residual;
+  satd_tag_t                satd_in_tag;
+  satd_tag_t                satd_tag;
+  logic                     satd_valid;
+  dy_satd_t  [         1:0] satd;
+
+  always_comb begin
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      int unsigned position;
+      position = lane;
+      if (r_beat_q.info.shape == ShapeQuad) begin
+        position = 8 * ((lane % 16) / 4) + 4 * int'(r_beat_q.info.pass.x4[0]) + lane % 4;
+      end
+      residual[lane] = '0;
+      if (r_beat_q.info.rmd) begin
+        residual[lane] = residual_t'(orig_r_q.samples[position]) - residual_t'(sample[lane]);
+      end
+    end
+
+    satd_in_tag.pass       = r_beat_q.info.pass;
+    satd_in_tag.rmd        = r_beat_q.info.rmd;
+    satd_in_tag.quad       = r_beat_q.info.quad;
+    satd_in_tag.second     = r_beat_q.info.second;
+    satd_in_tag.accumulate = r_beat_q.info.rmd && (r_beat_q.info.quad || r_beat_q.bottom);
+    satd_in_tag.add_rate   = r_beat_q.add_rate;
+    satd_in_tag.last       = r_beat_q.last;
+    satd_in_tag.mode       = r_beat_q.info.mode;
+    satd_in_tag.rate       = r_beat_q.info.rate;
+    satd_in_tag.mpm        = r_beat_q.info.mpm;
+    satd_in_tag.num        = r_beat_q.info.num;
+  end
+
+  dy_satd #(
+      .tag_t        (satd_tag_t),
+      .ResidualWidth(ResidualWidth)
+  ) u_satd (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .valid_i   (r_valid_q),
+      .quad_i    (r_beat_q.info.shape == ShapeQuad || !r_beat_q.info.rmd),
+      .bottom_i  (r_beat_q.bottom),
+      .tag_i     (satd_in_tag),
+      .residual_i(residual),
+      .valid_o   (satd_valid),
+      .tag_o     (satd_tag),
+      .satd_o    (satd)
+  );
+
+  // ===========================================================================
+  // Prediction writes
+  // ===========================================================================
+
+  // pass_done leaves six cycles after the last beat enters this FIFO, and the
+  // FIFO holds at most five writes, so pass_done never overtakes a write of
+  // its own pass. Lengthening this path or deepening the FIFO breaks that.
+  out_entry_t       out_in;
+  out_entry_t       out_head;
+  logic             out_push;
+  logic             out_ready;
+  logic             out_valid;
+  logic             out_pop;
+  logic             out_second_q;
+  logic       [2:0] out_count;
+
+  always_comb begin
+    out_in.wr.tile    = r_beat_q.info.pass.tile;
+    out_in.wr.kind    = r_beat_q.info.pass.kind;
+    out_in.wr.level   = r_beat_q.info.pass.level;
+    out_in.wr.plane   = (r_beat_q.info.pass.kind == PassChroma) ? r_beat_q.info.pass.plane : PlaneY;
+    out_in.wr.cand    = r_beat_q.info.pass.cand;
+    out_in.wr.beat    = r_beat_q.wr_beat;
+    out_in.wr.samples = sample;
+    if (r_beat_q.info.shape == ShapeQuad && !r_beat_q.pushes_two) begin
+      out_in.wr.samples[NumLanes-1:HalfLanes] = '0;
+    end
+    out_in.dual = r_beat_q.pushes_two;
+  end
+
+  assign out_push = r_valid_q && r_beat_q.push;
+
+  dy_fifo #(
+      .data_t(out_entry_t),
+      .Depth (OutDepth)
+  ) u_out_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (out_push),
+      .in_ready_o (out_ready),
+      .in_data_i  (out_in),
+      .out_valid_o(out_valid),
+      .out_ready_i(out_pop),
+      .out_data_o (out_head),
+      .count_o    (out_count)
+  );
+
+  // A dual entry leaves as two writes, list entry cand then cand + 1
+  assign out_pop = out_valid && (!out_head.dual || out_second_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_second_q <= 1'b0;
+    end else begin
+      out_second_q <= out_valid && out_head.dual && !out_second_q;
+    end
+  end
+
+  always_comb begin
+    pred_wr_valid_o = out_valid;
+    pred_wr_o       = out_head.wr;
+    if (out_head.dual) begin
+      pred_wr_o.samples[NumLanes-1:HalfLanes] = '0;
+      if (out_second_q) begin
+        pred_wr_o.cand                   = out_head.wr.cand + 3'd1;
+        pred_wr_o.samples[HalfLanes-1:0] = out_head.wr.samples[NumLanes-1:HalfLanes];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Cost accumulators and shortlist
+  // ===========================================================================
+
+  dy_pred_short #(
+      .Cfg      (Cfg),
+      .RateWidth(RateWidth)
+  ) u_short (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .block_valid_i     (satd_valid),
+      .block_pass_i      (satd_tag.pass),
+      .block_rmd_i       (satd_tag.rmd),
+      .block_quad_i      (satd_tag.quad),
+      .block_second_i    (satd_tag.second),
+      .block_accumulate_i(satd_tag.accumulate),
+      .block_add_rate_i  (satd_tag.add_rate),
+      .block_last_i      (satd_tag.last),
+      .block_mode_i      (satd_tag.mode),
+      .block_rate_i      (satd_tag.rate),
+      .block_mpm_i       (satd_tag.mpm),
+      .block_num_i       (satd_tag.num),
+      .satd_i            (satd),
+      .rmd_valid_o       (rmd_valid_o),
+      .rmd_o             (rmd_o),
+      .pass_done_valid_o (pass_done_valid_o),
+      .pass_done_o       (pass_done_o)
+  );
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  // verilog_format: off
+`ifndef SYNTHESIS
+  a_pass_stable : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pass_valid_i && !pass_ready_o |=> pass_valid_i && $stable(pass_i));
+  a_ctx_room : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ctx_push |-> ctx_ready);
+  a_md_stable : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    md_req_valid_o && !md_req_ready_i |=> md_req_valid_o && $stable(md_req_o));
+  a_md_answer : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    md_rsp_valid_i == (p_valid_q && p_beat_q.info.rmd));
+  a_out_room : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    out_push |-> out_ready);
+  a_list_entry : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    build_valid_q && ctx_in.info.rmd |-> build_pass_q.cand < ref_rsp_i.cand.num);
+  a_list_length : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    build_valid_q && ctx_in.info.rmd |-> ref_rsp_i.cand.num <= 3'(MaxCand)
+                                     && 32'(ref_rsp_i.cand.num) >= NumRdoCand);
+  a_credit_bound : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    32'(credit_q) <= OutDepth - 1 && 32'(out_count) <= OutDepth - 1);
+
+  // Writes pushed up to the last beat of each pass, checked at its pass_done
+  int unsigned writes_in;
+  int unsigned writes_out;
+  int unsigned writes_at_last[$];
+  int unsigned writes_now;
+
+  assign writes_now = writes_in + (out_push ? (out_in.dual ? 2 : 1) : 0);
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      writes_in  <= 0;
+      writes_out <= 0;
+      writes_at_last.delete();
+    end else begin
+      writes_in  <= writes_now;
+      writes_out <= writes_out + (pred_wr_valid_o ? 1 : 0);
+      if (r_valid_q && r_beat_q.last) begin
+        writes_at_last.push_back(writes_now);
+      end
+      if (pass_done_valid_o) begin
+        void'(writes_at_last.pop_front());
+      end
+    end
+  end
+
+  a_done_after_writes : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pass_done_valid_o |-> writes_at_last.size() > 0 && writes_out >= writes_at_last[0]);
+`endif
+// verilog_format: on
 
 endmodule

@@ -1,0 +1,225 @@
+// =============================================================================
+// dy_pred_ctx.sv : reference selection and per-pass predictor context
+// =============================================================================
+
+module dy_pred_ctx
+  import dy_pkg::*;
+#(
+    parameter int unsigned MainLow   = 32,
+    parameter int unsigned MainSize  = 98,
+    parameter int unsigned PairLow   = 4,
+    parameter int unsigned PairSize  = 14,
+    parameter int unsigned RateWidth = LambdaSatdW
+) (
+    input dy_pass_kind_e   kind_i,
+    input dy_level_t       level_i,
+    input dy_cand_idx_t    cand_i,
+    input dy_mode_t        mode_i,
+    input dy_ref_set_t     ref_i,
+    input dy_lambda_satd_t lambda_satd_i,
+    input dy_weight_t      weight_mpm0_i,
+    input dy_weight_t      weight_mpm12_i,
+    input dy_weight_t      weight_rem_i,
+
+    output dy_sample_t [MainSize-1:0]                main_o,
+    output dy_sample_t [PairSize-1:0]                pair_o,
+    output logic                                     rmd_o,
+    output logic                                     quad_o,
+    output logic                                     second_o,
+    output logic                                     edge_filter_o,
+    output dy_mode_t   [         1:0]                mode_o,
+    output logic       [         1:0]                planar_o,
+    output logic       [         1:0]                dc_o,
+    output logic       [         1:0]                vertical_o,
+    output logic       [         1:0][          6:0] angle_o,
+    output dy_sample_t                               corner_o,
+    output dy_sample_t                               top_right_o,
+    output dy_sample_t                               bottom_left_o,
+    output dy_sample_t                               dc_value_o,
+    output logic       [         1:0][RateWidth-1:0] rate_o
+);
+
+  typedef struct packed {
+    logic              planar;
+    logic              dc;
+    logic              vertical;
+    logic signed [6:0] angle;
+  } mode_info_t;
+
+  // ===========================================================================
+  // Mode tables
+  // ===========================================================================
+
+  function automatic logic signed [6:0] intra_pred_angle(dy_mode_t mode);
+    case (mode)
+      6'd2, 6'd34:  return 7'sd32;
+      6'd3, 6'd33:  return 7'sd26;
+      6'd4, 6'd32:  return 7'sd21;
+      6'd5, 6'd31:  return 7'sd17;
+      6'd6, 6'd30:  return 7'sd13;
+      6'd7, 6'd29:  return 7'sd9;
+      6'd8, 6'd28:  return 7'sd5;
+      6'd9, 6'd27:  return 7'sd2;
+      6'd11, 6'd25: return -7'sd2;
+      6'd12, 6'd24: return -7'sd5;
+      6'd13, 6'd23: return -7'sd9;
+      6'd14, 6'd22: return -7'sd13;
+      6'd15, 6'd21: return -7'sd17;
+      6'd16, 6'd20: return -7'sd21;
+      6'd17, 6'd19: return -7'sd26;
+      6'd18:        return -7'sd32;
+      default:      return 7'sd0;
+    endcase
+  endfunction
+
+  function automatic mode_info_t decode_mode(dy_mode_t mode);
+    mode_info_t info;
+    info.planar   = (mode == ModePlanar);
+    info.dc       = (mode == ModeDc);
+    info.vertical = (mode >= 6'd18) || (mode < 6'd2);
+    info.angle    = intra_pred_angle(mode);
+    return info;
+  endfunction
+
+  // Magnitudes of the negative angles and their |invAngle|
+  localparam int unsigned NumNegAngles = 8;
+  localparam int unsigned NegAngleMag[NumNegAngles] = '{2, 5, 9, 13, 17, 21, 26, 32};
+  localparam int unsigned InvAngleMag[NumNegAngles] = '{4096, 1638, 910, 630, 482, 390, 315, 256};
+
+  // Side position of the projected main[-k], clamped where never referenced
+  function automatic int unsigned project(int unsigned k, int unsigned inv_angle);
+    int unsigned position;
+    position = ((k * inv_angle + 128) >> 8) - 1;
+    return (position > RefSpan - 1) ? RefSpan - 1 : position;
+  endfunction
+
+  function automatic dy_sample_t [MainSize-1:0] build_main(dy_ref_line_t ref_line,
+                                                           mode_info_t info);
+    dy_sample_t [MainSize-1:0] main;
+    dy_sample_t [ RefSpan-1:0] primary;
+    dy_sample_t [ RefSpan-1:0] side;
+    logic                      projected;
+    primary       = info.vertical ? ref_line.top : ref_line.left;
+    side          = info.vertical ? ref_line.left : ref_line.top;
+    projected     = !info.planar && !info.dc && (info.angle < 0);
+
+    main[MainLow] = ref_line.corner;
+    for (int unsigned k = 1; k < MainSize - MainLow; k++) begin
+      main[MainLow+k] = primary[(k>RefSpan)?RefSpan-1 : k-1];
+    end
+
+    for (int unsigned k = 1; k <= MainLow; k++) begin
+      main[MainLow-k] = side[k-1];
+      if (projected) begin
+        for (int unsigned j = 0; j < NumNegAngles; j++) begin
+          if (-int'(info.angle) == int'(NegAngleMag[j])) begin
+            main[MainLow-k] = side[project(k, InvAngleMag[j])];
+          end
+        end
+      end
+    end
+    return main;
+  endfunction
+
+  // intraHorVerDistThres of 8x8, 16x16 and 32x32
+  function automatic logic [4:0] filter_threshold(dy_level_t level);
+    case (level)
+      Level8:  return 5'd7;
+      Level16: return 5'd1;
+      default: return 5'd0;
+    endcase
+  endfunction
+
+  function automatic logic [4:0] min_dist_ver_hor(dy_mode_t mode);
+    logic [5:0] to_ver;
+    logic [5:0] to_hor;
+    to_ver = (mode >= ModeVer) ? mode - ModeVer : ModeVer - mode;
+    to_hor = (mode >= ModeHor) ? mode - ModeHor : ModeHor - mode;
+    return 5'((to_ver < to_hor) ? to_ver : to_hor);
+  endfunction
+
+  function automatic dy_weight_t mode_bits(dy_mode_t mode, dy_mode_t [2:0] mpm, dy_weight_t mpm0,
+                                           dy_weight_t mpm12, dy_weight_t rem);
+    if (mode == mpm[0]) begin
+      return mpm0;
+    end
+    if (mode == mpm[1] || mode == mpm[2]) begin
+      return mpm12;
+    end
+    return rem;
+  endfunction
+
+  // ===========================================================================
+  // Context
+  // ===========================================================================
+
+  dy_cand_list_t                          cand;
+  dy_ref_line_t                           line;
+  mode_info_t    [             1:0]       mode_info;
+  logic                                   luma;
+  logic                                   use_filtered;
+  logic          [            16:0]       dc_sum;
+  logic          [2*RegionSize-1:0][16:0] dc_terms;
+
+  // Only main[-4..9] of the second 4x4 mode is kept
+  /* verilator lint_off UNUSEDSIGNAL */
+  dy_sample_t    [    MainSize-1:0]       pair_main;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign cand = ref_i.cand;
+
+  always_comb begin
+    rmd_o     = (kind_i == PassRmd);
+    luma      = (kind_i != PassChroma);
+    quad_o    = rmd_o && (level_i == Level4);
+    second_o  = quad_o && (cand_i + 3'd1 < cand.num);
+
+    mode_o[0] = rmd_o ? cand.list[cand_i] : mode_i;
+    mode_o[1] = second_o ? cand.list[cand_i+3'd1] : mode_o[0];
+    for (int h = 0; h < 2; h++) begin
+      mode_info[h]  = decode_mode(mode_o[h]);
+      planar_o[h]   = mode_info[h].planar;
+      dc_o[h]       = mode_info[h].dc;
+      vertical_o[h] = mode_info[h].vertical;
+      angle_o[h]    = mode_info[h].angle;
+    end
+
+    // Reference smoothing of clause 8.4.4.2.3, luma 8x8 to 32x32 only
+    use_filtered = luma && (level_i != Level4) && (mode_o[0] != ModeDc) &&
+        (min_dist_ver_hor(mode_o[0]) > filter_threshold(level_i));
+    line = use_filtered ? ref_i.filtered : ref_i.raw;
+
+    main_o = build_main(line, mode_info[0]);
+    pair_main = build_main(line, mode_info[1]);
+    pair_o = pair_main[MainLow-PairLow+:PairSize];
+
+    // Balanced adder tree over the top and left samples of the block
+    for (int k = 0; k < RegionSize; k++) begin
+      logic in_block;
+      in_block               = k < (4 << level_i);
+      dc_terms[k]            = in_block ? 17'(line.top[k]) : '0;
+      dc_terms[RegionSize+k] = in_block ? 17'(line.left[k]) : '0;
+    end
+    for (int width = RegionSize; width >= 1; width = width / 2) begin
+      for (int k = 0; k < width; k++) begin
+        dc_terms[k] = dc_terms[2*k] + dc_terms[2*k+1];
+      end
+    end
+    dc_sum        = dc_terms[0] + 17'(7'd4 << level_i);
+
+    edge_filter_o = luma && (level_i != Level32);
+    corner_o      = line.corner;
+    top_right_o   = line.top[4<<level_i];
+    bottom_left_o = line.left[4<<level_i];
+    dc_value_o    = dy_sample_t'(dc_sum >> (3'(level_i) + 3'd3));
+
+    for (int h = 0; h < 2; h++) begin
+      logic [LambdaSatdW+WeightWidth-1:0] product;
+      product = (LambdaSatdW + WeightWidth)'(lambda_satd_i)
+              * (LambdaSatdW + WeightWidth)'(mode_bits(mode_o[h], cand.mpm, weight_mpm0_i,
+                                                       weight_mpm12_i, weight_rem_i));
+      rate_o[h] = RateWidth'(product >> 12);
+    end
+  end
+
+endmodule

@@ -1,0 +1,198 @@
+// =============================================================================
+// dy_pred_short.sv : SATD cost accumulators and RMD shortlist
+// =============================================================================
+
+module dy_pred_short
+  import dy_pkg::*;
+#(
+    parameter dy_cfg_t     Cfg       = DyCfg10bit,
+    parameter int unsigned RateWidth = LambdaSatdW
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic                          block_valid_i,
+    input dy_pass_t                      block_pass_i,
+    input logic                          block_rmd_i,
+    input logic                          block_quad_i,
+    input logic                          block_second_i,
+    input logic                          block_accumulate_i,
+    input logic                          block_add_rate_i,
+    input logic                          block_last_i,
+    input dy_mode_t [1:0]                block_mode_i,
+    input logic     [1:0][RateWidth-1:0] block_rate_i,
+    input dy_mode_t [2:0]                block_mpm_i,
+    input logic     [2:0]                block_num_i,
+    input dy_satd_t [1:0]                satd_i,
+
+    output logic        rmd_valid_o,
+    output dy_rmd_rsp_t rmd_o,
+
+    output logic     pass_done_valid_o,
+    output dy_pass_t pass_done_o
+);
+
+  localparam int unsigned NumRdoCand = Cfg.NumRdoCand;
+
+  typedef struct packed {
+    dy_pass_t       pass;
+    logic           rmd;
+    dy_mode_t [2:0] mpm;
+    logic [2:0]     num;
+  } retire_t;
+
+  // ===========================================================================
+  // Candidate accumulators
+  // ===========================================================================
+
+  dy_satd_t  [NumTiles-1:0][NumLevels-1:0][MaxCand-1:0] acc_q;
+  dy_mode_t  [NumTiles-1:0][NumLevels-1:0][MaxCand-1:0] acc_mode_q;
+  logic      [NumTiles-1:0][NumLevels-1:0][MaxCand-1:0] written_q;
+
+  logic                                                 retire_valid_q;
+  retire_t                                              retire_q;
+  logic                                                 retire_rmd;
+  dy_tile_t                                             acc_tile;
+  dy_level_t                                            acc_level;
+  dy_satd_t                                             acc_base;
+  dy_satd_t  [         1:0]                             acc_value;
+
+  assign retire_rmd = retire_valid_q && retire_q.rmd && retire_q.pass.last;
+  assign acc_tile   = block_pass_i.tile;
+  assign acc_level  = block_pass_i.level;
+
+  // The shortlist clears a slot in the cycle after its last block. Only a
+  // 4x4 pass can land in that cycle, and it overwrites instead of adding.
+  always_comb begin
+    acc_base = block_quad_i ? '0 : acc_q[acc_tile][acc_level][block_pass_i.cand];
+    acc_value[0] = acc_base + satd_i[0] + (block_add_rate_i ? SatdWidth'(block_rate_i[0]) : '0);
+    acc_value[1] = satd_i[1] + SatdWidth'(block_rate_i[1]);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acc_q     <= '0;
+      written_q <= '0;
+    end else begin
+      if (retire_rmd) begin
+        acc_q[retire_q.pass.tile][retire_q.pass.level]     <= '0;
+        written_q[retire_q.pass.tile][retire_q.pass.level] <= '0;
+      end
+      if (block_valid_i && block_accumulate_i) begin
+        acc_q[acc_tile][acc_level][block_pass_i.cand]     <= acc_value[0];
+        written_q[acc_tile][acc_level][block_pass_i.cand] <= 1'b1;
+        if (block_quad_i && block_second_i) begin
+          acc_q[acc_tile][acc_level][block_pass_i.cand+3'd1]     <= acc_value[1];
+          written_q[acc_tile][acc_level][block_pass_i.cand+3'd1] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (block_valid_i && block_accumulate_i) begin
+      acc_mode_q[acc_tile][acc_level][block_pass_i.cand] <= block_mode_i[0];
+      if (block_quad_i && block_second_i) begin
+        acc_mode_q[acc_tile][acc_level][block_pass_i.cand+3'd1] <= block_mode_i[1];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Retire, shortlist and pass done
+  // ===========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retire_valid_q <= 1'b0;
+    end else begin
+      retire_valid_q <= block_valid_i && block_last_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (block_valid_i && block_last_i) begin
+      retire_q.pass <= block_pass_i;
+      retire_q.rmd  <= block_rmd_i;
+      retire_q.mpm  <= block_mpm_i;
+      retire_q.num  <= block_num_i;
+    end
+  end
+
+  dy_satd_t    [MaxCand-1:0]      cost;
+  dy_mode_t    [MaxCand-1:0]      cost_mode;
+  logic        [MaxCand-1:0][2:0] rank;
+  dy_rmd_rsp_t                    rmd_d;
+
+  assign cost      = acc_q[retire_q.pass.tile][retire_q.pass.level];
+  assign cost_mode = acc_mode_q[retire_q.pass.tile][retire_q.pass.level];
+
+  // Rank of each entry by cost, then list index
+  always_comb begin
+    for (int i = 0; i < MaxCand; i++) begin
+      rank[i] = '0;
+      for (int j = 0; j < MaxCand; j++) begin
+        if (j != i && j < int'(retire_q.num)
+            && (cost[j] < cost[i] || (cost[j] == cost[i] && j < i))) begin
+          rank[i] = rank[i] + 3'd1;
+        end
+      end
+    end
+
+    rmd_d.tile       = retire_q.pass.tile;
+    rmd_d.level      = retire_q.pass.level;
+    rmd_d.x4         = retire_q.pass.x4;
+    rmd_d.y4         = retire_q.pass.y4;
+    rmd_d.epoch      = retire_q.pass.epoch;
+    rmd_d.mpm        = retire_q.mpm;
+    rmd_d.short_idx  = '0;
+    rmd_d.short_mode = '0;
+    for (int r = 0; r < NumRdoCand; r++) begin
+      for (int i = 0; i < MaxCand; i++) begin
+        if (i < int'(retire_q.num) && rank[i] == 3'(r)) begin
+          rmd_d.short_idx[r]  = dy_cand_idx_t'(i);
+          rmd_d.short_mode[r] = cost_mode[i];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rmd_valid_o       <= 1'b0;
+      pass_done_valid_o <= 1'b0;
+    end else begin
+      rmd_valid_o       <= retire_rmd;
+      pass_done_valid_o <= retire_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (retire_rmd) begin
+      rmd_o <= rmd_d;
+    end
+    if (retire_valid_q) begin
+      pass_done_o <= retire_q.pass;
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  // verilog_format: off
+`ifndef SYNTHESIS
+  logic [MaxCand-1:0] all_written;
+  assign all_written = MaxCand'((1 << retire_q.num) - 1);
+
+  a_acc_slot : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    block_valid_i && block_accumulate_i |-> block_pass_i.cand < block_num_i);
+  a_shortlist_complete : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    retire_rmd |-> written_q[retire_q.pass.tile][retire_q.pass.level] == all_written);
+  a_clear_no_add : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    retire_rmd && block_valid_i && block_accumulate_i && retire_q.pass.tile == acc_tile
+    && retire_q.pass.level == acc_level |-> block_quad_i);
+`endif
+// verilog_format: on
+
+endmodule
