@@ -145,8 +145,8 @@ Each CTU produces one packet on the syntax stream with TDEST equal to its
 tile. TUSER is 1 on the first beat, and TLAST is 1 on the last beat. Packets
 of different tiles interleave only between regions.
 
-5.2 CTU header beat
--------------------
+5.2 CTU header and region beats
+-------------------------------
 
 The first beat of every packet holds the fields of the following table.
 
@@ -157,16 +157,31 @@ Bits       Field
 [9:4]      CTU column in the picture
 [15:10]    CTU row in the picture
 [17:16]    tile
-[24:18]    CTU QP, two's complement
+[24:18]    CTU QP, two's complement (the entropy coder codes
+           cu_qp_delta modulo 52 + QpBdOffsetY, because the map can move
+           the QP further than the syntax element's range)
 [25]       split flag of the 64×64 CTU, always 1
-[29:26]    split flags of the four 32×32 nodes, z-order
-[45:30]    split flags of the sixteen 16×16 nodes, z-order (node k of region r
-           at bit 30 + 4r + k)
-[127:46]   zero
+[127:26]   zero
 =========  =================================================================
 
-Split flags of nodes with no in-picture sample are zero. Split flags of forced
-nodes are 1.
+Each region with at least one sample inside the picture follows in z-order as
+one region beat and then the CU beats of its CUs, so the syntax of a region can
+leave as soon as the region is decided. The region beat holds the fields of
+the following table.
+
+=========  =================================================================
+Bits       Field
+=========  =================================================================
+[1:0]      region index
+[2]        split flag of the 32×32 node
+[6:3]      split flags of its four 16×16 nodes, z-order
+[127:7]    zero
+=========  =================================================================
+
+The split flag of a 16×16 node with no sample inside the picture, or of any
+16×16 node of an unsplit 32×32 node, is zero. The split flag of a forced node
+is 1. The number of CU beats of a region follows from its split flags, the
+picture size and the part modes.
 
 5.3 CU beat
 -----------

@@ -87,6 +87,9 @@ region free                packer           quadtree           pulse, tile and
 job done                   packer           regs               pulse
 =========================  ===============  =================  =====================
 
+On rdo data, a TU's recon beats come before its coefficient beats, each in beat
+order, and beats of TUs from the two lanes can interleave.
+
 3 Flow of one PU
 ================
 

@@ -160,7 +160,9 @@ transformed as in section 5, and the reconstruction
    bits = TUbits + modebits
    J    = SSE + ((λ × bits) >> 12)
 
-with λ in UQ20.8, bits in UQ20.4 saturated at 2^24 − 1, J in 48 bits.
+with λ in UQ20.8, bits in UQ20.4 saturated at 2^24 − 1, J in 48 bits. One
+PU's J is below 2^41 and a 32×32 node holds at most 64 PUs, so J and every
+sum of J formed in a region stay below 2^48 and never wrap.
 
 The PU's decision in the 10-bit variant is the shortlisted candidate of lower
 J. Equal J goes to the lower candidate-list index.

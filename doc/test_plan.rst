@@ -1,0 +1,317 @@
+=========================
+Deyang-IMD Test Plan
+=========================
+
+1 Verification Environment
+==========================
+
+The engine is verified at the top level by a class-based, constrained-random
+SystemVerilog testbench run in Verilator, and at unit level by testbenches of
+the predictor and the RDO datapath. Every expected value comes from the
+transaction-level reference model in ``dv/model``, which is written from the
+specification, or from checks that derive the value independently of both the
+model and the design. No testbench reads the RTL.
+
+The top-level testbench (``dv/tb``) contains the agents and checkers of the
+following table.
+
+=====================  =========================================================
+Component              Job
+=====================  =========================================================
+APB agent              programs the descriptor, λ table, weights and
+                       thresholds, reads them back, writes START, checks
+                       PSLVERR and the interrupt registers
+AXI4 read slave        holds the planes and the delta-QP map at the job's bases
+                       and strides, answers after 150 cycles with random RVALID
+                       gaps, injects SLVERR and DECERR on chosen beats, checks
+                       ARID and the outstanding count, and reports reads
+                       outside the picture and the map
+AXI4-Stream sinks      one per stream, random TREADY at a per-test rate and
+                       optional long stalls, split packets by TDEST and check
+                       the TUSER and TLAST framing
+Scoreboard             compares every beat of both streams per tile with the
+                       model and decodes header, CU and region beats field by
+                       field on a mismatch
+Structural checks      model-independent checks listed in section 1.2
+Watchdog               fails a job with no AXI or stream transfer for a set
+                       number of cycles (40,000 by default)
+=====================  =========================================================
+
+The interfaces carry concurrent assertions on the AXI4 read channel (4 KB
+crossing, ARSIZE, ARBURST, ARLEN, alignment, zero ARLOCK to ARQOS, AR
+stability, RREADY high outside reset), on both streams (TVALID held until
+TREADY, stable payload, no TVALID in reset) and on APB. An assertion failure
+counts as a test error, so every test ends with its summary line.
+
+The whole job is randomized once per test, because ``randomize()`` is slow in
+Verilator. Stimulus inside a job uses ``$urandom`` seeded from ``+SEED``, and
+the simulator starts from random register contents
+(``+verilator+rand+reset+2``). The reset pin starts high and falls 1 ps later,
+so every asynchronous reset sees an edge.
+
+Reads outside the picture and the map are answered with 0xA5 bytes and
+reported as warnings, because the interface document does not forbid them. A
+design that uses such data fails on the stream comparison.
+
+1.1 Test Pictures
+-----------------
+
+Pictures come from ``dv/tests/cases``, rendered by ``dv/scripts/gen_cases.sh``
+from ffmpeg's lavfi sources (testsrc2, mandelbrot, smptehdbars, a noise filter
+over a flat colour, flat colour and a saturated 10-bit pattern). Sizes with
+partial CTUs are used throughout. Larger pictures and special content (noise,
+flat and noisy 8×8 blocks, ramps, saturated checkerboards) are synthesized by
+the testbench from the seed.
+
+1.2 Structural Checks
+---------------------
+
+The following properties are checked on the received records without the
+model. They also hold the model to the interface document, because the
+testbench self-test replays the model's own beats through them.
+
+* The header carries the job tag, the tile equal to TDEST, the CTU QP equal to
+  ``Clip3(−QpBdOffsetY, 51, picQP + map)``, and the 64×64 split flag.
+* CTUs of a tile arrive in raster order inside the tile on both streams.
+* The CUs of a CTU cover every in-picture 8×8 block exactly once, no CU leaves
+  the picture, and the 32×32 and 16×16 split flags agree with the CU sizes,
+  including forced nodes and absent nodes.
+* The recon header repeats bits [25:0] of the syntax header, and every region
+  header repeats the region's split flags.
+* The region QpY of every 8×8 block follows the H.265 QP prediction derived
+  from the syntax record's cbf flags (specification section 8).
+* Reconstructed samples outside the picture are zero.
+* Another tile's packet cuts in only at a region boundary.
+* A CTU of row r + 2 starts on a stream only after every tile's row r has left
+  on that stream.
+
+2 Top-Level Tests
+=================
+
+Tests are selected with ``+TEST=name`` on one model per variant. The default
+list (``dv/tb/tests.list``) runs on both variants under ``make test-tb``. Every
+test compares both streams beat by beat with the model and ends with the
+checks of the done interrupt, BUSY, IRQ_STATUS and the write-one-to-clear.
+
+The default tests are listed in the following table.
+
+=================  ====================================================================
+Test               Stimulus
+=================  ====================================================================
+smoke              testsrc2 200×72, one tile, QP 22 to 37
+partial            mandelbrot 72×136, partial CTUs at the bottom
+noise_qp           noise 136×72 with weights scaled by 50 to 150 %
+qpmap              noise 136×72 with a random delta-QP map of −6 to 6
+backpressure       75 % TREADY on both streams, 30 % RVALID gaps
+tiles2, tiles4     smptehdbars 1032×40 with two and four tiles, 75 % TREADY
+saturated          samples at 0 and full scale, 10-bit samples with noise in
+                   bits 15:10
+regs               ID, VERSION, reset values, PSLVERR on unmapped addresses and
+                   on a configuration write while busy, START while busy ignored
+axi_errors         six beats answered with SLVERR or DECERR, error interrupt
+                   expected and output still bit-exact
+reset_midway       reset under traffic with the AXI slave and sinks running, an
+                   APB access in the first cycle after reset, next job with the
+                   next tag
+reset_twice        two resets under traffic before the final job
+dr*                design-review cases of section 3
+=================  ====================================================================
+
+The long list (``make test-tb-long``) holds four-tile pictures over several
+CTU rows, random tests on eight seeds, the throughput runs and the RD-cost
+runs. The throughput runs use 3840×128 with four tiles, 150-cycle latency and
+25 % TREADY deassertion, with thresholds off and with thresholds on that never
+fire. They print the cycles per CTU from START to the done interrupt and fail
+above the required 4,600.
+``rdcost`` runs the smoke picture at QP 22, 27, 32 and 37 through the design,
+bit-exact against the fast model, and fails when the summed RD cost is more
+than 8 % above the model's exhaustive search. ``rdcost_model`` measures the
+same gap on the model alone.
+
+The self-test list (``make test-tb-selftest``) checks the testbench itself.
+``replay_*`` plays the model's beats into the sinks in place of the design and
+must pass every check, ``replay_corrupt`` flips one reconstructed sample and
+must report exactly that beat, and ``axi_selftest`` drives a burst across a
+4 KB boundary, which the slave's assertion must fail on.
+
+3 Design-Review Tests
+=====================
+
+The design-review findings are covered by the tests of the following table.
+
+======  ==========================================================================
+ID      Test
+======  ==========================================================================
+DR-01   ``dr01_w104`` and ``dr01_h112`` (widths 40 and 8 above a multiple of 64,
+        heights 56 and 112, so forced 32×32 and 16×16 nodes), each also with
+        random thresholds (``_th``), and ``dr01_w1064`` with four tiles and
+        firing thresholds. Bit-exact against the model within the watchdog.
+DR-02   ``perf_4k_off`` and ``perf_4k_never`` report cycles per CTU.
+DR-03   ``reset_midway`` and ``reset_twice``. Cut packets are dropped by the
+        sinks, stale read data of the earlier job keeps arriving after the
+        reset, and the next job must be bit-exact.
+DR-04   ``dr04_cross4k`` starts every plane 16 to 112 bytes below a 4 KB
+        boundary with strides of odd multiples of 16, so segments cross
+        pages at many offsets. The slave's assertion fails on any crossing, shown by
+        ``axi_selftest``.
+DR-05   ``dr05_reject`` (960 wide, four tiles) expects the error interrupt and
+        no traffic, ``dr05_accept`` (1024 wide, four tiles) must run.
+DR-06   ``dr06_load`` loads four tiles with flat and noisy blocks at QP 22, so
+        4×4 children commit while parents' passes wait. Checked through
+        bit-exact output only.
+DR-07   ``dr07_fire`` sets TH16 to its maximum, so every 16×16 node stops with
+        children in flight, and TH32 and TH8 to values that fire on part of
+        the picture.
+DR-08   ``dr08_flat_stall`` streams flat content with 20 % and 10 % TREADY and
+        a 3,000-cycle stall of both streams.
+DR-09   ``dr09_qpy`` alternates the map between 0 and +4 at every CTU on
+        content with flat regions, and ``dr09_extremes`` drives the QP clip.
+        The region QpY is compared with the model and with the structural
+        QP prediction of section 1.2.
+DR-10   RDO unit test ``dr10`` (section 4.2).
+DR-11   Not measured, see section 6.
+DR-12   ``dr12_lead`` (1032×136, four tiles of four and five CTUs) with the
+        tile-lead check of section 1.2.
+DR-13   ``reset_twice`` with the tag stepped by one per job.
+DR-14   ``dr14_128`` (128×128, one tile) and ``dr14_1000`` (1000 wide, four
+        tiles) must be accepted.
+======  ==========================================================================
+
+4 Unit Testbenches
+==================
+
+4.1 Predictor
+-------------
+
+``dv/unit/pred`` drives ``dy_pred`` with passes, answers reference requests one
+cycle later and MD-store requests two cycles after the accept, and compares the
+shortlist and every ``pred_wr`` beat with the model's prediction, SATD, cost and
+shortlist functions. Every luma mode is forced into the candidate list at
+every PU size (4 to 32), and every mode is run as a chroma pass at 4, 8 and
+16. ``modes`` issues passes back to back, ``serial`` waits for each pass to
+finish, and ``stall`` also drops MD-store ready to 40 %.
+
+The testbench assumes the following protocol, taken from the package and the
+microarchitecture document: reference slot equals the PU level for luma and 4
+or 5 for chroma, a 32×32 candidate takes four strip passes, a 4×4 pass covers
+list entries ``cand`` and ``cand + 1``, each 4×4 prediction fills lanes 0 to 15
+of its own beat tagged with its list index, and beat ``b`` of a larger block
+holds raster samples 32b to 32b + 31.
+
+4.2 RDO Datapath
+----------------
+
+``dv/unit/rdo`` drives ``dy_rdo`` with predictions and requests, answers the
+two original-store ports two cycles after each request, and compares SSE,
+bits, J, cbf, every reconstructed sample and every level with the model's
+``code_block``. ``sweep`` runs every TU size (luma 4 to 32, chroma 4 to 16) at
+every QP′ of the variant (0 to 51, or 0 to 63 in the 10-bit variant) with up to
+seven requests in flight, ``sweep_serial`` does the same one request at a time,
+and ``sweep_heavy`` uses maximum weights to drive the bit saturation.
+
+``dr10`` measures a 4×4 request alone and again right behind a 32×32 request
+of another tile. The 4×4 behind the 32×32 must return within 8 cycles of its
+latency alone.
+
+4.3 Floating-Point Reference
+----------------------------
+
+``dv/unit/rdo/dct_bound.py`` computes the specification's forward transforms
+in numpy from the H.265 matrices and checks them, and their round trip through
+the H.265 inverse transform, against SciPy's orthonormal DCT-II
+(``scipy.fft.dct``, ``norm='ortho'``). SciPy has no DST-VII, so the luma 4×4
+DST is held against the orthonormal DST-VII matrix written in numpy. Inputs are
+full-scale constant, checkerboard and stripe residuals, and random residuals of
+full and small amplitude, for both bit depths.
+
+5 Transform Bound
+=================
+
+5.1 Scaling
+-----------
+
+With ``N = 2^n``, ``B`` the bit depth and ``C`` the orthonormal matrix, the
+integer matrix is ``T = αC + Δ`` with ``α = 2^(6 + n/2)``. The forward
+transform of the specification is ``Y = T r Tᵀ / 2^(s1 + s2)`` plus rounding,
+with ``s1 + s2 = 2n + B − 3``, so it approximates ``g · C r Cᵀ`` with the gain
+``g = α² / 2^(s1 + s2) = 2^(15 − B − n)``. The inverse transform divides by
+``2^(7 + 20 − B)``, and ``α⁴ = 2^(s1 + s2 + 27 − B)``, so the round trip has
+unit gain.
+
+5.2 Forward Bound
+-----------------
+
+For a residual with ``|r| ≤ R = 2^B − 1``, each element of ``A r Bᵀ`` is at
+most ``R`` times the 1-norms of the matching rows of ``A`` and ``B``. Let
+``d₁``, ``t₁`` and ``c₁`` be the largest row 1-norms of ``Δ``, ``T`` and ``C``.
+The error against ``g · C r Cᵀ`` has three parts: the matrix error
+``(Δ r Tᵀ + αC r Δᵀ) / 2^(s1 + s2)``, the first-stage rounding (at most 1/2 per
+element) carried through the second stage, and the second-stage rounding::
+
+   E_fwd = R d₁ (t₁ + α c₁) / 2^(s1 + s2) + t₁ / 2^(s2 + 1) + 1/2
+
+The 16-bit clip of the coefficients cannot occur for these inputs, because
+``t₁² R < 2^15 · 2^(s1 + s2)`` for every size and bit depth, which the script
+checks. The H.265 matrices deviate from ``αC`` by up to about 1.4 per entry,
+so this bound is of the order of 100 at 4×4 DST and 1,000 at DCT sizes. It
+catches a wrong shift, sign or row but not a single entry off by one. Bit
+exactness is held by the unit and top-level tests against the model.
+
+5.3 Round-Trip Bound
+--------------------
+
+Write the coefficients as ``Y = T r Tᵀ / 2^(s1 + s2) + e`` with
+``|e| ≤ ρ = t₁ / 2^(s2 + 1) + 1/2``. The inverse gives
+``M r M + Tᵀ e T / 2^(27 − B)`` plus its own rounding, with
+``M = TᵀT / α² = I + G``. With ``g₁`` the largest row 1-norm of ``G`` and
+``τ₁`` the largest column 1-norm of ``T``::
+
+   E_rt = R (2 g₁ + g₁²) + ρ τ₁² / 2^(27 − B) + τ₁ / 2^(21 − B) + 1/2
+
+The bound assumes that the 16-bit clip between the inverse stages is not hit,
+and the script fails on any input that hits it.
+
+5.4 Results
+-----------
+
+The table gives the largest error seen against the bound, measured by
+``make test-dct`` (seed 1, 200 random blocks of each kind).
+
+=============  ===============  ===============  ===============  ===============
+Transform      Forward, 8-bit   Round trip,      Forward, 10-bit  Round trip,
+                                8-bit                             10-bit
+=============  ===============  ===============  ===============  ===============
+DST 4          77.4 ≤ 114.4     1 ≤ 2.0          78.9 ≤ 114.7     6 ≤ 6.6
+DCT 4          763.0 ≤ 1012.6   0 ≤ 1.1          673.5 ≤ 1015.6   2 ≤ 2.8
+DCT 8          304.3 ≤ 1012.6   2 ≤ 3.2          317.1 ≤ 1015.6   9 ≤ 11.4
+DCT 16         158.0 ≤ 1012.6   6 ≤ 9.5          158.5 ≤ 1015.6   24 ≤ 36.8
+DCT 32         147.0 ≤ 1012.6   8 ≤ 18.5         147.7 ≤ 1015.6   32 ≤ 72.6
+=============  ===============  ===============  ===============  ===============
+
+6 Known Issues
+==============
+
+A test that fails on the current design stays in its list and is named in
+``dv/tb/known_issues.list`` with a signature and a reason. The run script
+counts a failure as known only when every error line of the log holds the
+signature of a matching entry, so a new failure in the same test still fails
+the run. An entry leaves the list when its test passes.
+
+7 Not Yet Covered
+=================
+
+The following checks are not in place yet:
+
+* The scoreboard counts the chosen luma mode at every PU size and prints how
+  many of the 140 pairs were hit, but no covergroup is written and no line,
+  branch or cover-point coverage is collected or merged over tests.
+* Predictor busy, the 4×4 loop latency distribution and the late unsplit
+  costs of DR-11 need internal signals and are not measured. The throughput
+  runs report cycles per CTU only.
+* DR-06 and DR-08 are checked only through bit-exact output. Their assertions
+  on capture order and copy count belong to the RTL.
+* The first error address of an AXI error response has no register in the
+  interface document and is not checked.
+* The pruner has no unit testbench, because the current design has no pruner.
+* The unit testbenches run one PU or a few requests at a time on one tile's
+  buffers and do not interleave tiles.
