@@ -90,6 +90,20 @@ job done                   packer           regs               pulse
 On rdo data, a TU's recon beats come before its coefficient beats, each in beat
 order, and beats of TUs from the two lanes can interleave.
 
+2.3 Ordering rules of the neighbor manager
+------------------------------------------
+
+The neighbor manager relies on the following order from the quadtree.
+
+* A tile is opened again only after the previous open of that tile has
+  reported ``open_done``.
+* Every luma commit of a CTU arrives before the first luma open of the tile's
+  next CTU. ``ctu_start`` can come at any time after the old CTU's last luma
+  open, and ``ctu_ctx`` must hold the new CTU when that first open arrives.
+* Chroma opens and commits of a tile arrive in region order. Chroma of a
+  CTU's last region can overlap luma of the next CTU.
+* A commit and an open of one tile in the same cycle apply the commit first.
+
 3 Flow of one PU
 ================
 

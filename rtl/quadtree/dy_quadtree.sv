@@ -5,65 +5,259 @@
 module dy_quadtree
   import dy_pkg::*;
 #(
-  parameter dy_cfg_t Cfg = DyCfg10bit
+    parameter dy_cfg_t Cfg = DyCfg10bit
 ) (
-  input  logic                                     clk_i,
-  input  logic                                     rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  input  dy_job_t                                  job_i,
-  input  dy_pic_geom_t                             geom_i,
-  input  dy_weights_t                              weights_i,
-  input  dy_thresh_set_t                           thresh_i,
-  input  dy_lambda_entry_t [NumQpEntries-1:0]      lambda_i,
-  input  logic                                     start_i,
+    // Only the picture size is needed, tiles arrive through the fetch
+    /* verilator lint_off UNUSEDSIGNAL */
+    input dy_job_t                             job_i,
+    input dy_pic_geom_t                        geom_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input dy_weights_t                         weights_i,
+    input dy_thresh_set_t                      thresh_i,
+    input dy_lambda_entry_t [NumQpEntries-1:0] lambda_i,
+    input logic                                start_i,
 
-  // Original stores
-  input  logic [NumTiles-1:0]                      ctu_valid_i,
-  input  dy_ctu_info_t [NumTiles-1:0]              ctu_info_i,
-  output logic [NumTiles-1:0]                      ctu_release_o,
-  input  logic [NumTiles-1:0]                      orig_region_ready_i,
-  output logic [NumTiles-1:0]                      orig_region_release_o,
+    // Original stores
+    input  logic         [NumTiles-1:0] ctu_valid_i,
+    input  dy_ctu_info_t [NumTiles-1:0] ctu_info_i,
+    output logic         [NumTiles-1:0] ctu_release_o,
+    input  logic         [NumTiles-1:0] orig_region_ready_i,
+    output logic         [NumTiles-1:0] orig_region_release_o,
 
-  // Neighbor manager
-  output dy_ctu_ctx_t [NumTiles-1:0]               ctu_ctx_o,
-  output logic [NumTiles-1:0]                      ctu_start_o,
-  output logic                                     open_valid_o,
-  input  logic                                     open_ready_i,
-  output dy_nbr_open_t                             open_o,
-  input  logic [NumTiles-1:0]                      open_done_i,
-  input  logic [NumTiles-1:0][NumLevels-1:0][2:0]  cand_num_i,
-  output logic                                     commit_valid_o,
-  input  logic                                     commit_ready_i,
-  output dy_nbr_commit_t                           commit_o,
+    // Neighbor manager
+    output dy_ctu_ctx_t    [NumTiles-1:0]                     ctu_ctx_o,
+    output logic           [NumTiles-1:0]                     ctu_start_o,
+    output logic                                              open_valid_o,
+    input  logic                                              open_ready_i,
+    output dy_nbr_open_t                                      open_o,
+    input  logic           [NumTiles-1:0]                     open_done_i,
+    input  logic           [NumTiles-1:0][NumLevels-1:0][2:0] cand_num_i,
+    output logic                                              commit_valid_o,
+    input  logic                                              commit_ready_i,
+    output dy_nbr_commit_t                                    commit_o,
 
-  // Predictor, through the scheduler
-  output logic                                     pass_valid_o,
-  input  logic                                     pass_ready_i,
-  output dy_pass_t                                 pass_o,
-  input  logic                                     pass_done_valid_i,
-  input  dy_pass_t                                 pass_done_i,
-  input  logic                                     rmd_valid_i,
-  input  dy_rmd_rsp_t                              rmd_i,
+    // Predictor, through the scheduler
+    output logic        pass_valid_o,
+    input  logic        pass_ready_i,
+    output dy_pass_t    pass_o,
+    input  logic        pass_done_valid_i,
+    input  dy_pass_t    pass_done_i,
+    input  logic        rmd_valid_i,
+    input  dy_rmd_rsp_t rmd_i,
 
-  // RDO datapath
-  output logic                                     rdo_req_valid_o,
-  input  logic                                     rdo_req_ready_i,
-  output dy_rdo_req_t                              rdo_req_o,
-  input  logic                                     rdo_data_valid_i,
-  input  dy_rdo_data_t                             rdo_data_i,
-  input  logic                                     rdo_rsp_valid_i,
-  input  dy_rdo_rsp_t                              rdo_rsp_i,
+    // RDO datapath
+    output logic         rdo_req_valid_o,
+    input  logic         rdo_req_ready_i,
+    output dy_rdo_req_t  rdo_req_o,
+    input  logic         rdo_data_valid_i,
+    input  dy_rdo_data_t rdo_data_i,
+    input  logic         rdo_rsp_valid_i,
+    input  dy_rdo_rsp_t  rdo_rsp_i,
 
-  // Packer
-  output logic                                     out_region_valid_o,
-  input  logic                                     out_region_ready_i,
-  output dy_region_info_t                          out_region_o,
-  input  logic                                     region_free_valid_i,
-  input  dy_tile_t                                 region_free_tile_i,
-  input  logic                                     region_free_buffer_i,
-  input  logic                                     region_rd_valid_i,
-  input  dy_region_rd_t                            region_rd_i,
-  output dy_region_rd_rsp_t                        region_rd_rsp_o
+    // Packer
+    output logic              out_region_valid_o,
+    input  logic              out_region_ready_i,
+    output dy_region_info_t   out_region_o,
+    input  logic              region_free_valid_i,
+    input  dy_tile_t          region_free_tile_i,
+    input  logic              region_free_buffer_i,
+    input  logic              region_rd_valid_i,
+    input  dy_region_rd_t     region_rd_i,
+    output dy_region_rd_rsp_t region_rd_rsp_o
 );
+
+  localparam int unsigned NumReq = 5;
+
+  // ===========================================================================
+  // Tile contexts
+  // ===========================================================================
+
+  logic              [NumTiles-1:0]                  tile_open_valid;
+  logic              [NumTiles-1:0]                  tile_open_ready;
+  dy_nbr_open_t      [NumTiles-1:0]                  tile_open;
+  logic              [NumTiles-1:0]                  tile_commit_valid;
+  logic              [NumTiles-1:0]                  tile_commit_ready;
+  dy_nbr_commit_t    [NumTiles-1:0]                  tile_commit;
+  logic              [NumTiles-1:0][NumReq-1:0]      tile_pass_valid;
+  dy_pass_t          [NumTiles-1:0][NumReq-1:0]      tile_pass;
+  logic              [NumTiles-1:0][NumReq-1:0][1:0] tile_pass_class;
+  logic              [NumTiles-1:0][NumReq-1:0]      tile_pass_burst;
+  logic              [NumTiles-1:0][NumReq-1:0]      tile_pass_grant;
+  logic              [NumTiles-1:0]                  tile_rdo_valid;
+  logic              [NumTiles-1:0]                  tile_rdo_ready;
+  dy_rdo_req_t       [NumTiles-1:0]                  tile_rdo;
+  logic              [NumTiles-1:0]                  tile_out_valid;
+  logic              [NumTiles-1:0]                  tile_out_ready;
+  dy_region_info_t   [NumTiles-1:0]                  tile_out;
+  dy_region_rd_rsp_t [NumTiles-1:0]                  tile_rd_rsp;
+  dy_tile_t                                          rd_tile_q;
+
+  for (genvar t = 0; t < NumTiles; t++) begin : g_tile
+    dy_qt_tile #(
+        .Cfg (Cfg),
+        .Tile(t)
+    ) u_tile (
+        .clk_i                (clk_i),
+        .rst_ni               (rst_ni),
+        .start_i              (start_i),
+        .width_i              (job_i.width),
+        .height_i             (job_i.height),
+        .weights_i            (weights_i),
+        .thresh_i             (thresh_i),
+        .lambda_i             (lambda_i),
+        .ctu_valid_i          (ctu_valid_i[t]),
+        .ctu_info_i           (ctu_info_i[t]),
+        .ctu_release_o        (ctu_release_o[t]),
+        .orig_region_ready_i  (orig_region_ready_i[t]),
+        .orig_region_release_o(orig_region_release_o[t]),
+        .ctu_ctx_o            (ctu_ctx_o[t]),
+        .ctu_start_o          (ctu_start_o[t]),
+        .open_valid_o         (tile_open_valid[t]),
+        .open_ready_i         (tile_open_ready[t]),
+        .open_o               (tile_open[t]),
+        .open_done_i          (open_done_i[t]),
+        .cand_num_i           (cand_num_i[t]),
+        .commit_valid_o       (tile_commit_valid[t]),
+        .commit_ready_i       (tile_commit_ready[t]),
+        .commit_o             (tile_commit[t]),
+        .pass_valid_o         (tile_pass_valid[t]),
+        .pass_o               (tile_pass[t]),
+        .pass_class_o         (tile_pass_class[t]),
+        .pass_burst_o         (tile_pass_burst[t]),
+        .pass_grant_i         (tile_pass_grant[t]),
+        .pass_done_valid_i    (pass_done_valid_i),
+        .pass_done_i          (pass_done_i),
+        .rmd_valid_i          (rmd_valid_i),
+        .rmd_i                (rmd_i),
+        .rdo_req_valid_o      (tile_rdo_valid[t]),
+        .rdo_req_ready_i      (tile_rdo_ready[t]),
+        .rdo_req_o            (tile_rdo[t]),
+        .rdo_data_valid_i     (rdo_data_valid_i),
+        .rdo_data_i           (rdo_data_i),
+        .rdo_rsp_valid_i      (rdo_rsp_valid_i),
+        .rdo_rsp_i            (rdo_rsp_i),
+        .out_valid_o          (tile_out_valid[t]),
+        .out_ready_i          (tile_out_ready[t]),
+        .out_o                (tile_out[t]),
+        .free_valid_i         (region_free_valid_i && (region_free_tile_i == dy_tile_t'(t))),
+        .free_buffer_i        (region_free_buffer_i),
+        .rd_valid_i           (region_rd_valid_i && (region_rd_i.tile == dy_tile_t'(t))),
+        .rd_i                 (region_rd_i),
+        .rd_rsp_o             (tile_rd_rsp[t])
+    );
+  end
+
+  // ===========================================================================
+  // Shared channels
+  // ===========================================================================
+
+  dy_qt_arb #(
+      .data_t(dy_nbr_open_t),
+      .NumIn (NumTiles)
+  ) u_open_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (tile_open_valid),
+      .in_ready_o (tile_open_ready),
+      .in_data_i  (tile_open),
+      .out_valid_o(open_valid_o),
+      .out_ready_i(open_ready_i),
+      .out_data_o (open_o)
+  );
+
+  dy_qt_arb #(
+      .data_t(dy_nbr_commit_t),
+      .NumIn (NumTiles)
+  ) u_commit_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (tile_commit_valid),
+      .in_ready_o (tile_commit_ready),
+      .in_data_i  (tile_commit),
+      .out_valid_o(commit_valid_o),
+      .out_ready_i(commit_ready_i),
+      .out_data_o (commit_o)
+  );
+
+  dy_qt_arb #(
+      .data_t(dy_rdo_req_t),
+      .NumIn (NumTiles)
+  ) u_rdo_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (tile_rdo_valid),
+      .in_ready_o (tile_rdo_ready),
+      .in_data_i  (tile_rdo),
+      .out_valid_o(rdo_req_valid_o),
+      .out_ready_i(rdo_req_ready_i),
+      .out_data_o (rdo_req_o)
+  );
+
+  dy_qt_arb #(
+      .data_t(dy_region_info_t),
+      .NumIn (NumTiles)
+  ) u_region_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (tile_out_valid),
+      .in_ready_o (tile_out_ready),
+      .in_data_i  (tile_out),
+      .out_valid_o(out_region_valid_o),
+      .out_ready_i(out_region_ready_i),
+      .out_data_o (out_region_o)
+  );
+
+  // Region reads answer one cycle later from the addressed tile
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_tile_q <= '0;
+    end else if (region_rd_valid_i) begin
+      rd_tile_q <= region_rd_i.tile;
+    end
+  end
+
+  assign region_rd_rsp_o = tile_rd_rsp[rd_tile_q];
+
+  // ===========================================================================
+  // Scheduler
+  // ===========================================================================
+
+  dy_sched #(
+      .NumReq(NumReq)
+  ) u_sched (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .start_i      (start_i),
+      .req_valid_i  (tile_pass_valid),
+      .req_pass_i   (tile_pass),
+      .req_class_i  (tile_pass_class),
+      .req_burst_i  (tile_pass_burst),
+      .grant_o      (tile_pass_grant),
+      .open_fire_i  (open_valid_o && open_ready_i),
+      .open_tile_i  (open_o.tile),
+      .open_level_i (open_o.level),
+      .open_chroma_i(open_o.chroma),
+      .open_done_i  (open_done_i),
+      .pass_valid_o (pass_valid_o),
+      .pass_ready_i (pass_ready_i),
+      .pass_o       (pass_o)
+  );
+
+`ifndef SYNTHESIS
+  a_rdo_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rdo_req_valid_o && !rdo_req_ready_i |=> rdo_req_valid_o && $stable(
+      rdo_req_o
+  ));
+
+  a_region_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    out_region_valid_o && !out_region_ready_i |=> out_region_valid_o && $stable(
+      out_region_o
+  ));
+`endif
 
 endmodule
