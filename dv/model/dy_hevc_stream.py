@@ -406,47 +406,82 @@ def read_dump(file_name):
     return width, height, depth, tiles, pic_qp, beats
 
 
-def parse_packets(beats, tiles):
+def parse_packets(beats, width, height, tiles):
     ctus = {}
     for tile in range(tiles):
         stream = beats[tile]
         index = 0
 
-        def take_levels(count):
+        def take():
             nonlocal index
+            if index >= len(stream):
+                raise ValueError('tile %d: packet ends early' % tile)
+            index += 1
+            return stream[index - 1]
+
+        def take_levels(count):
             levels = []
             for _ in range(count // 8):
-                data = stream[index][0]
-                index += 1
+                data = take()[0]
                 levels += [signed(bits_of(data, 16 * i, 16), 16) for i in range(8)]
             return levels
 
+        def take_cu(ctu_x, ctu_y, x0, y0, side, cus):
+            data = take()[0]
+            size = 8 << bits_of(data, 6, 2)
+            position = (ctu_x * 64 + bits_of(data, 0, 3) * 8, ctu_y * 64 + bits_of(data, 3, 3) * 8)
+            if position != (x0, y0) or size != side:
+                raise ValueError('CU beat at (%d,%d) size %d, quadtree gives (%d,%d) size %d'
+                                 % (position + (size, x0, y0, side)))
+            nxn = bits_of(data, 8, 1)
+            pus = []
+            for k in range(4 if nxn else 1):
+                fields = bits_of(data, 24 + 16 * k, 16)
+                pus.append(dict(mode=bits_of(fields, 0, 6), flag=bits_of(fields, 6, 1),
+                                mpm_idx=bits_of(fields, 7, 2), rem=bits_of(fields, 9, 5)))
+            luma_side = 4 if nxn else size
+            chroma_side = 4 if size == 8 else size // 2
+            luma = [take_levels(luma_side ** 2) if bits_of(data, 9 + k, 1) else None for k in range(len(pus))]
+            chroma = [take_levels(chroma_side ** 2) if bits_of(data, 13 + c, 1) else None for c in range(2)]
+            cus[position] = dict(size=size, nxn=nxn, pus=pus, luma=luma, chroma=chroma,
+                                 chroma_ipm=bits_of(data, 15, 3), chroma_mode=bits_of(data, 18, 6))
+
+        # CU beats of a region follow its split flags in z-order
+        def take_node(ctu_x, ctu_y, x0, y0, side, flags, splits, cus):
+            if side == 8:
+                split = False
+            elif side == 32:
+                split = bool(bits_of(flags, 2, 1))
+            else:
+                split = bool(bits_of(flags, 3 + ((y0 % 32) // 16) * 2 + (x0 % 32) // 16, 1))
+            splits[(x0, y0, side)] = split
+            if not split:
+                take_cu(ctu_x, ctu_y, x0, y0, side, cus)
+                return
+            half = side // 2
+            for k in range(4):
+                x1, y1 = x0 + (k % 2) * half, y0 + (k // 2) * half
+                if x1 < width and y1 < height:
+                    take_node(ctu_x, ctu_y, x1, y1, half, flags, splits, cus)
+
         while index < len(stream):
-            header = stream[index][0]
-            end = index
-            while not stream[end][1]:
-                end += 1
-            index += 1
+            start = index
+            header = take()[0]
             ctu_x, ctu_y = bits_of(header, 4, 6), bits_of(header, 10, 6)
             cus = {}
-            while index <= end:
-                data = stream[index][0]
-                index += 1
-                size = 8 << bits_of(data, 6, 2)
-                nxn = bits_of(data, 8, 1)
-                pus = []
-                for k in range(4 if nxn else 1):
-                    fields = bits_of(data, 24 + 16 * k, 16)
-                    pus.append(dict(mode=bits_of(fields, 0, 6), flag=bits_of(fields, 6, 1),
-                                    mpm_idx=bits_of(fields, 7, 2), rem=bits_of(fields, 9, 5)))
-                luma_side = 4 if nxn else size
-                chroma_side = 4 if size == 8 else size // 2
-                luma = [take_levels(luma_side ** 2) if bits_of(data, 9 + k, 1) else None for k in range(len(pus))]
-                chroma = [take_levels(chroma_side ** 2) if bits_of(data, 13 + c, 1) else None for c in range(2)]
-                position = (ctu_x * 64 + bits_of(data, 0, 3) * 8, ctu_y * 64 + bits_of(data, 3, 3) * 8)
-                cus[position] = dict(size=size, nxn=nxn, pus=pus, luma=luma, chroma=chroma,
-                                     chroma_ipm=bits_of(data, 15, 3), chroma_mode=bits_of(data, 18, 6))
-            ctus[(ctu_x, ctu_y)] = dict(qp=signed(bits_of(header, 18, 7), 7), cus=cus)
+            splits = {(ctu_x * 64, ctu_y * 64, 64): True}
+            for region in range(4):
+                x0, y0 = ctu_x * 64 + (region % 2) * 32, ctu_y * 64 + (region // 2) * 32
+                if x0 >= width or y0 >= height:
+                    continue
+                flags = take()[0]
+                if bits_of(flags, 0, 2) != region or flags >> 7:
+                    raise ValueError('CTU (%d,%d): region beat %x for region %d'
+                                     % (ctu_x, ctu_y, flags, region))
+                take_node(ctu_x, ctu_y, x0, y0, 32, flags, splits, cus)
+            if [last for _, last in stream[start:index]] != [0] * (index - start - 1) + [1]:
+                raise ValueError('CTU (%d,%d): TLAST not on the last beat only' % (ctu_x, ctu_y))
+            ctus[(ctu_x, ctu_y)] = dict(qp=signed(bits_of(header, 18, 7), 7), cus=cus, splits=splits)
     return ctus
 
 
@@ -633,7 +668,7 @@ def slice_data(width, height, tiles, pic_qp, qp_offset, ctus):
             def coding_quadtree(x0, y0, log2_size, depth):
                 side = 1 << log2_size
                 cu = ctu['cus'].get((x0, y0))
-                split = not (cu is not None and cu['size'] == side)
+                split = ctu['splits'][(x0, y0, side)]
                 if x0 + side <= width and y0 + side <= height and log2_size > 3:
                     context = 0
                     if available(x0, x0 - 1, y0) and depth_map[((x0 - 1) // 8, y0 // 8)] > depth:
@@ -667,7 +702,7 @@ def slice_data(width, height, tiles, pic_qp, qp_offset, ctus):
 
 def write_stream(dump_name):
     width, height, depth, tiles, pic_qp, beats = read_dump(dump_name)
-    ctus = parse_packets(beats, tiles)
+    ctus = parse_packets(beats, width, height, tiles)
     substreams = slice_data(width, height, tiles, pic_qp, 6 * (depth - 8), ctus)
 
     header = BitWriter()

@@ -180,6 +180,9 @@ endclass
 
 class dy_model_job;
 
+  // Narrowest tile column when there are two or more
+  localparam int MinTileCtus = 4;
+
   dy_job_t        desc;
   dy_weights_t    weights;
   dy_thresh_set_t thresh;
@@ -263,7 +266,8 @@ class dy_model_job;
     return int'(qp_map[index]);
   endfunction
 
-  // Empty when the descriptor can be started, else the first reason it cannot
+  // Empty when the descriptor can be started, else the first reason it cannot.
+  // The QP map base must be aligned even while the map is disabled.
   function string check(int bit_depth);
     int width = int'(desc.width);
     int height = int'(desc.height);
@@ -274,18 +278,20 @@ class dy_model_job;
     if (width == 0 || width > 4096 || width % 8 != 0) return "width";
     if (height == 0 || height > 4096 || height % 8 != 0) return "height";
     if (tiles < 1 || tiles > NumTiles) return "tile columns";
-    if (tiles > 1) begin
-      for (int t = 0; t < tiles; t++) begin
-        if ((col_bound(t + 1) - col_bound(t)) * CtuSize < 256) return "tile column width";
-      end
-    end
-    if (qp > 51 || qp < ((bit_depth > 8) ? -6 * (bit_depth - 8) : 0)) return "picture QP";
-    if (desc.luma_base[3:0] != 0 || desc.cb_base[3:0] != 0 || desc.cr_base[3:0] != 0)
+    if (qp > 51 || qp < -6 * (bit_depth - 8)) return "picture QP";
+    if (desc.luma_base[3:0] != 0 || desc.cb_base[3:0] != 0 || desc.cr_base[3:0] != 0 ||
+        desc.qpmap_base[3:0] != 0)
       return "base alignment";
-    if (desc.qpmap_en && desc.qpmap_base[3:0] != 0) return "QP map alignment";
     if (desc.luma_stride[3:0] != 0 || desc.chroma_stride[3:0] != 0) return "stride alignment";
     if (int'(desc.luma_stride) < width * bytes_per_sample) return "luma stride";
     if (int'(desc.chroma_stride) < width / 2 * bytes_per_sample) return "chroma stride";
+
+    // Whole CTUs per column, and no minimum with one column
+    if (tiles > 1) begin
+      for (int t = 0; t < tiles; t++) begin
+        if (col_bound(t + 1) - col_bound(t) < MinTileCtus) return "tile column width";
+      end
+    end
     return "";
   endfunction
 

@@ -33,6 +33,9 @@ class dy_model_decoder;
   protected int              cursor;
   // QpY per 8x8 block of the picture
   protected int              cu_qp             [];
+  // Syntax CTU header and region fields of every CTU, picture raster
+  protected dy_model_beat_t  ctu_headers       [];
+  protected int              region_flags      [];
 
   function new(int depth, int candidates);
     bit_depth    = depth;
@@ -53,15 +56,19 @@ class dy_model_decoder;
   // Decisions are checked only when the original is given
   function void decode(dy_model_job descriptor, dy_model_picture original,
                        dy_model_beat_t syn[NumTiles][$], dy_model_beat_t rec[NumTiles][$]);
-    job     = descriptor;
-    orig    = original;
-    width   = int'(job.desc.width);
-    height  = int'(job.desc.height);
-    stride4 = width / 4;
-    pic     = new(width, height, bit_depth);
-    decoded = new[(width / 4) * (height / 4)];
-    modes   = new[(width / 4) * (height / 4)];
-    cu_qp   = new[(width / 8) * (height / 8)];
+    job          = descriptor;
+    orig         = original;
+    width        = int'(job.desc.width);
+    height       = int'(job.desc.height);
+    stride4      = width / 4;
+    pic          = new(width, height, bit_depth);
+    decoded      = new[(width / 4) * (height / 4)];
+    modes        = new[(width / 4) * (height / 4)];
+    cu_qp        = new[(width / 8) * (height / 8)];
+    ctu_headers  = new[job.pic_ctu_cols() * job.pic_ctu_rows()];
+    region_flags = new[4 * job.pic_ctu_cols() * job.pic_ctu_rows()];
+    foreach (ctu_headers[i]) ctu_headers[i] = '0;
+    foreach (region_flags[i]) region_flags[i] = '0;
     foreach (decoded[i]) decoded[i] = 0;
     error_count       = 0;
     decisions_checked = 0;
@@ -123,17 +130,23 @@ class dy_model_decoder;
 
   protected function bit decode_ctu(int ctu_x, int ctu_y, inout int qp_prev);
     logic [StreamWidth-1:0] header;
+    logic [StreamWidth-1:0] region;
     int region_x;
     int region_y;
+    int node_x;
+    int node_y;
+    int ctu_index;
     int start;
     bit any_coded;
     int last_qp;
     int index;
 
     start = cursor;
+    ctu_index = ctu_y * job.pic_ctu_cols() + ctu_x;
     if (!next_beat(header, 1)) return 0;
+    ctu_headers[ctu_index] = beats[start];
     if (header[3:0] != job.desc.job_tag || header[9:4] != 6'(ctu_x) || header[15:10] != 6'(ctu_y) ||
-        header[17:16] != 2'(tile) || header[25] != 1'b1 || header[127:46] != '0) begin
+        header[17:16] != 2'(tile) || header[25] != 1'b1 || header[127:26] != '0) begin
       fail($sformatf("ctu (%0d,%0d): header %s", ctu_x, ctu_y, dy_model::describe_ctu_header(header)
            ));
     end
@@ -150,12 +163,26 @@ class dy_model_decoder;
     for (int r = 0; r < 4; r++) begin
       region_x = ctu_x * CtuSize + (r % 2) * RegionSize;
       region_y = ctu_y * CtuSize + (r / 2) * RegionSize;
-      if (region_x >= width || region_y >= height) begin
-        if (header[26+r] || header[30+4*r+:4] != 0)
-          fail($sformatf("ctu (%0d,%0d): flags of absent region %0d", ctu_x, ctu_y, r));
-        continue;
+      if (region_x >= width || region_y >= height) continue;
+
+      // Region beat
+      if (!next_beat(region, 0)) return 0;
+      if (region[1:0] != 2'(r) || region[127:7] != '0) begin
+        fail($sformatf(
+             "ctu (%0d,%0d) region %0d: beat %s", ctu_x, ctu_y, r, dy_model::describe_region(region)
+             ));
       end
-      void'(decode_node(region_x, region_y, 32, header, r, 0, qp_prev, any_coded, last_qp));
+      for (int k = 0; k < 4; k++) begin
+        node_x = region_x + (k % 2) * 16;
+        node_y = region_y + (k / 2) * 16;
+        if (region[3+k] && (!region[2] || node_x >= width || node_y >= height)) begin
+          fail($sformatf(
+               "ctu (%0d,%0d) region %0d: split flag of 16x16 node %0d set", ctu_x, ctu_y, r, k));
+        end
+      end
+      region_flags[4*ctu_index+r] = int'(region[6:0]);
+
+      void'(decode_node(region_x, region_y, 32, region[6:0], 0, qp_prev, any_coded, last_qp));
     end
 
     for (int i = start; i < cursor; i++) begin
@@ -166,17 +193,15 @@ class dy_model_decoder;
     return 1;
   endfunction
 
-  // Split flag of a node from the CTU header
-  protected function bit header_split(logic [StreamWidth-1:0] header, int region, int x, int y,
-                                      int size);
-    if (size == 32) return header[26+region];
-    return header[30+4*region+((y%32)/16)*2+(x%32)/16];
+  // Split flag of a node from its region beat
+  protected function bit region_split(logic [6:0] flags, int x, int y, int size);
+    if (size == 32) return flags[2];
+    return flags[3+((y%32)/16)*2+(x%32)/16];
   endfunction
 
   // Decodes the node and returns its decided cost as the decisions define it
-  protected function longint decode_node(int x, int y, int size, logic [StreamWidth-1:0] header,
-                                         int region, int depth, int qp_prev, inout bit any_coded,
-                                         inout int last_qp);
+  protected function longint decode_node(int x, int y, int size, logic [6:0] flags, int depth,
+                                         int qp_prev, inout bit any_coded, inout int last_qp);
     bit forced = (x + size > width) || (y + size > height);
     bit split;
     longint unsplit_cost;
@@ -184,7 +209,7 @@ class dy_model_decoder;
     longint limit;
     int unsplit_mode;
 
-    split = (size == 8) ? 0 : header_split(header, region, x, y, size);
+    split = (size == 8) ? 0 : region_split(flags, x, y, size);
     if (forced && !split)
       fail($sformatf("node (%0d,%0d) %0d crosses the edge unsplit", x, y, size));
     if (!split) return decode_cu(x, y, size, qp_prev, any_coded, last_qp);
@@ -199,7 +224,7 @@ class dy_model_decoder;
       int child_y = y + (k / 2) * (size / 2);
       if (child_x >= width || child_y >= height) continue;
       children_cost += decode_node(
-          child_x, child_y, size / 2, header, region, depth + 1, qp_prev, any_coded, last_qp
+          child_x, child_y, size / 2, flags, depth + 1, qp_prev, any_coded, last_qp
       );
     end
     if (forced) return children_cost;
@@ -656,16 +681,14 @@ class dy_model_decoder;
     int block_y;
     logic [StreamWidth-1:0] header;
     logic [StreamWidth-1:0] data;
-    int syntax_index = 0;
+    logic [6:0] flags;
 
     for (int row = 0; row < job.pic_ctu_rows(); row++) begin
       for (int col = job.col_bound(tile); col < job.col_bound(tile + 1); col++) begin
-        // Syntax header of the same CTU, for its split flags
-        while (syntax_index < beats.size() && !beats[syntax_index].tuser) syntax_index++;
-        header = (syntax_index < beats.size()) ? beats[syntax_index].tdata : '0;
-        syntax_index++;
+        // Syntax header and region beats of the same CTU
+        header = ctu_headers[row*job.pic_ctu_cols()+col].tdata;
 
-        start = index;
+        start  = index;
         if (index >= rec.size()) begin
           fail($sformatf("tile %0d: recon stream ends early", tile));
           return;
@@ -684,10 +707,10 @@ class dy_model_decoder;
             fail($sformatf("tile %0d: recon stream ends early", tile));
             return;
           end
-          data = rec[index].tdata;
+          data  = rec[index].tdata;
+          flags = 7'(region_flags[4*(row*job.pic_ctu_cols()+col)+r]);
           index++;
-          if (data[1:0] != 2'(r) || data[2] != header[26+r] || data[6:3] != header[30+4*r+:4] ||
-              data[127:119] != '0) begin
+          if (data[1:0] != 2'(r) || data[6:0] != flags || data[127:119] != '0) begin
             fail($sformatf(
                  "ctu (%0d,%0d) region %0d: header %s",
                  col,

@@ -613,11 +613,20 @@ class dy_model;
     data[17:16] = 2'(ctu.tile);
     data[24:18] = 7'(ctu.qp);
     data[25]    = 1'b1;
-    for (int r = 0; r < 4; r++) begin
-      data[26+r] = ctu.split32[r];
-      for (int k = 0; k < 4; k++) data[30+4*r+k] = ctu.split16[4*r+k];
-    end
     return data;
+  endfunction
+
+  // Index and split flags of a region, shared by both records
+  protected function logic [6:0] region_fields(dy_model_ctu ctu, int region);
+    logic [6:0] fields;
+    fields[1:0] = 2'(region);
+    fields[2]   = ctu.split32[region];
+    for (int k = 0; k < 4; k++) fields[3+k] = ctu.split16[4*region+k];
+    return fields;
+  endfunction
+
+  protected function int region_of(dy_model_cu cu);
+    return ((cu.y % CtuSize) / RegionSize) * 2 + (cu.x % CtuSize) / RegionSize;
   endfunction
 
   protected function logic [StreamWidth-1:0] cu_beat(dy_model_cu cu);
@@ -651,21 +660,31 @@ class dy_model;
   endfunction
 
   protected function void pack_syntax(dy_model_ctu ctu);
+    logic [StreamWidth-1:0] data;
     string where;
     int last;
 
     where = $sformatf("ctu (%0d,%0d)", ctu.ctu_x, ctu.ctu_y);
     push_beat(1, ctu.tile, ctu_header(ctu), {where, " syntax header"});
-    foreach (ctu.cus[i]) begin
-      dy_model_cu cu = ctu.cus[i];
-      string cu_name = $sformatf("%s cu (%0d,%0d) %0dx%0d", where, cu.x, cu.y, cu.size, cu.size);
-      push_beat(1, ctu.tile, cu_beat(cu), {cu_name, " cu beat"});
-      for (int k = 0; k < cu.num_pu(); k++) begin
-        if (cu.cbf_luma(k))
-          push_levels(ctu.tile, cu.pu[k], $sformatf("%s luma tu %0d", cu_name, k));
+    for (int r = 0; r < 4; r++) begin
+      if (!ctu.region_present[r]) continue;
+      data = '0;
+      data[6:0] = region_fields(ctu, r);
+      push_beat(1, ctu.tile, data, $sformatf("%s region %0d flags", where, r));
+
+      foreach (ctu.cus[i]) begin
+        dy_model_cu cu = ctu.cus[i];
+        string cu_name;
+        if (region_of(cu) != r) continue;
+        cu_name = $sformatf("%s cu (%0d,%0d) %0dx%0d", where, cu.x, cu.y, cu.size, cu.size);
+        push_beat(1, ctu.tile, cu_beat(cu), {cu_name, " cu beat"});
+        for (int k = 0; k < cu.num_pu(); k++) begin
+          if (cu.cbf_luma(k))
+            push_levels(ctu.tile, cu.pu[k], $sformatf("%s luma tu %0d", cu_name, k));
+        end
+        if (cu.chroma[0].nonzero != 0) push_levels(ctu.tile, cu.chroma[0], {cu_name, " cb"});
+        if (cu.chroma[1].nonzero != 0) push_levels(ctu.tile, cu.chroma[1], {cu_name, " cr"});
       end
-      if (cu.chroma[0].nonzero != 0) push_levels(ctu.tile, cu.chroma[0], {cu_name, " cb"});
-      if (cu.chroma[1].nonzero != 0) push_levels(ctu.tile, cu.chroma[1], {cu_name, " cr"});
     end
     last = syn_beats[ctu.tile].size() - 1;
     syn_beats[ctu.tile][last].tlast = 1;
@@ -692,8 +711,7 @@ class dy_model;
     int last;
 
     where = $sformatf("ctu (%0d,%0d)", ctu.ctu_x, ctu.ctu_y);
-    data = ctu_header(ctu);
-    data[StreamWidth-1:26] = '0;
+    data  = ctu_header(ctu);
     push_beat(0, ctu.tile, data, {where, " recon header"});
 
     // QpY of every 8x8 block of the CTU, raster
@@ -713,9 +731,7 @@ class dy_model;
       region_y = ctu.ctu_y * CtuSize + (r / 2) * RegionSize;
 
       data = '0;
-      data[1:0] = 2'(r);
-      data[2] = ctu.split32[r];
-      for (int k = 0; k < 4; k++) data[3+k] = ctu.split16[4*r+k];
+      data[6:0] = region_fields(ctu, r);
       for (int k = 0; k < 16; k++) begin
         block_x = (k & 1) | ((k >> 1) & 2);
         block_y = ((k >> 1) & 1) | ((k >> 2) & 2);
@@ -787,7 +803,7 @@ class dy_model;
 
   static function string describe_ctu_header(logic [StreamWidth-1:0] data);
     return $sformatf(
-        "tag %0d ctu (%0d,%0d) tile %0d qp %0d split64 %b split32 %b split16 %b rest %0h",
+        "tag %0d ctu (%0d,%0d) tile %0d qp %0d split64 %b rest %0h",
         data[3:0],
         data[9:4],
         data[15:10],
@@ -796,10 +812,13 @@ class dy_model;
             data, 18, 7
         ),
         data[25],
-        data[29:26],
-        data[45:30],
-        data[127:46]
+        data[127:26]
     );
+  endfunction
+
+  static function string describe_region(logic [StreamWidth-1:0] data);
+    return $sformatf("region %0d split32 %b split16 %b rest %0h", data[1:0], data[2], data[6:3],
+                     data[127:7]);
   endfunction
 
   static function string describe_cu(logic [StreamWidth-1:0] data);
@@ -869,6 +888,8 @@ class dy_model;
   function string describe_syntax(int tile, int i, logic [StreamWidth-1:0] data);
     string note = (i < syn_notes[tile].size()) ? syn_notes[tile][i] : "";
     if (syn_beats[tile].size() > i && syn_beats[tile][i].tuser) return describe_ctu_header(data);
+    if (note.len() >= 5 && note.substr(note.len() - 5, note.len() - 1) == "flags")
+      return describe_region(data);
     if (note.len() >= 7 && note.substr(note.len() - 7, note.len() - 1) == "cu beat")
       return describe_cu(data);
     return describe_levels(data);

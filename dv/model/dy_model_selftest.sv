@@ -544,6 +544,9 @@ module dy_model_selftest;
     dy_model m;
     bit all_uncoded = 1;
     string mid_text = $sformatf("samples %0d", 1 << (bit_depth - 1));
+    dy_model_decoder decoder = new(bit_depth, int'(cfg.NumRdoCand));
+    dy_model_beat_t syn[NumTiles][$];
+    string text;
 
     // Mid grey is predicted exactly from the substituted references
     pic.fill_flat(1 << (bit_depth - 1), 1 << (bit_depth - 1));
@@ -559,14 +562,38 @@ module dy_model_selftest;
     check(all_uncoded, "flat picture is coded as uncoded planar or DC 32x32 CUs");
     check(m.describe_syntax(0, 0, m.syn_beats[0][0].tdata).substr(0, 14) == "tag 5 ctu (0,0)",
           m.describe_syntax(0, 0, m.syn_beats[0][0].tdata));
-    check(m.describe_syntax(0, 2, m.syn_beats[0][2].tdata).substr(0, 16) == "cu (32,0) size 32",
-          m.describe_syntax(0, 2, m.syn_beats[0][2].tdata));
+    text = m.describe_syntax(0, 3, m.syn_beats[0][3].tdata);
+    check(text == "region 1 split32 0 split16 0000 rest 0", text);
+    check(m.describe_syntax(0, 4, m.syn_beats[0][4].tdata).substr(0, 16) == "cu (32,0) size 32",
+          m.describe_syntax(0, 4, m.syn_beats[0][4].tdata));
     check(m.describe_recon(0, 1, m.rec_beats[0][1].tdata).substr(0, 7) == "region 0",
           m.describe_recon(0, 1, m.rec_beats[0][1].tdata));
     check(m.describe_recon(0, 2, m.rec_beats[0][2].tdata).substr(0, mid_text.len() - 1) == mid_text,
           m.describe_recon(0, 2, m.rec_beats[0][2].tdata));
-    check(m.syn_beats[0].size() == 2 * (1 + 4), $sformatf(
+    check(m.syn_beats[0].size() == 2 * (1 + 4 + 4), $sformatf(
           "flat syntax beats %0d", m.syn_beats[0].size()));
+
+    // Corrupted syntax records must reach the decoder's error count
+    decoder.max_print = 0;
+    syn = m.syn_beats;
+    syn[0][1].tdata[3] = 1'b1;
+    decoder.decode(job, null, syn, m.rec_beats);
+    check(decoder.error_count != 0, "decoder flags a 16x16 split flag of an unsplit 32x32 node");
+    syn = m.syn_beats;
+    syn[0][1].tdata[7] = 1'b1;
+    decoder.decode(job, null, syn, m.rec_beats);
+    check(decoder.error_count != 0, "decoder flags a region beat with bit 7 set");
+    syn = m.syn_beats;
+    syn[0][0].tdata[26] = 1'b1;
+    decoder.decode(job, null, syn, m.rec_beats);
+    check(decoder.error_count != 0, "decoder flags a CTU header with bit 26 set");
+    syn = m.syn_beats;
+    syn[0].delete(3);
+    decoder.decode(job, null, syn, m.rec_beats);
+    check(decoder.error_count != 0, "decoder flags a missing region beat");
+    syn = m.syn_beats;
+    decoder.decode(job, null, syn, m.rec_beats);
+    check(decoder.error_count == 0, "decoder accepts the untouched copy");
 
     pic.fill_flat(100 << (bit_depth - 8), 90 << (bit_depth - 8));
     void'(run_and_decode("flat off grey", cfg, pic, job));
@@ -706,7 +733,6 @@ module dy_model_selftest;
     dy_model_picture pic = new(1032, 72, bit_depth);
     dy_model_job job = make_job(1032, 72, bit_depth, 4, 27);
     dy_model m;
-    string reason;
 
     pic.fill_noise(42, 40 << (bit_depth - 8));
     for (int y = 0; y < 72; y++) begin
@@ -719,16 +745,82 @@ module dy_model_selftest;
             "tile %0d CTU count", t));
     end
 
-    job = make_job(960, 64, bit_depth, 4, 27);
-    reason = job.check(bit_depth);
-    check(reason == "tile column width", $sformatf("960 wide with four tiles refused: '%s'", reason
-          ));
-    job = make_job(1024, 64, bit_depth, 4, 27);
-    check(job.check(bit_depth) == "", "1024 wide with four tiles accepted");
-    job = make_job(100, 64, bit_depth, 1, 27);
-    check(job.check(bit_depth) == "width", "width not a multiple of 8 refused");
-    job = make_job(128, 64, bit_depth, 1, (bit_depth > 8) ? -13 : -1);
-    check(job.check(bit_depth) == "picture QP", "QP below range refused");
+    check_descriptors(bit_depth);
+  endfunction
+
+  function automatic void expect_check(int bit_depth, dy_model_job job, string expected,
+                                       string text);
+    string reason = job.check(bit_depth);
+    check(reason == expected, $sformatf("%s: '%s', expected '%s'", text, reason, expected));
+  endfunction
+
+  // Descriptor check cases
+  function automatic void check_descriptors(int bit_depth);
+    int bytes_per_sample = (bit_depth > 8) ? 2 : 1;
+    int qp_low = -6 * (bit_depth - 8);
+    dy_model_job job;
+
+    // Picture size
+    expect_check(bit_depth, make_job(100, 64, bit_depth, 1, 27), "width", "width 100");
+    expect_check(bit_depth, make_job(0, 64, bit_depth, 1, 27), "width", "width 0");
+    expect_check(bit_depth, make_job(4104, 64, bit_depth, 1, 27), "width", "width 4104");
+    expect_check(bit_depth, make_job(64, 0, bit_depth, 1, 27), "height", "height 0");
+    expect_check(bit_depth, make_job(64, 4100, bit_depth, 1, 27), "height", "height 4100");
+    expect_check(bit_depth, make_job(64, 4104, bit_depth, 1, 27), "height", "height 4104");
+    expect_check(bit_depth, make_job(4096, 4096, bit_depth, 1, 27), "", "4096x4096");
+    expect_check(bit_depth, make_job(8, 8, bit_depth, 1, 27), "", "8x8");
+
+    // Tile columns
+    expect_check(bit_depth, make_job(512, 64, bit_depth, 0, 27), "tile columns", "no tile column");
+    expect_check(bit_depth, make_job(2048, 64, bit_depth, 5, 27), "tile columns", "five columns");
+    expect_check(bit_depth, make_job(128, 128, bit_depth, 1, 27), "", "128x128 one column");
+    expect_check(bit_depth, make_job(8, 64, bit_depth, 1, 27), "", "8 wide one column");
+    expect_check(bit_depth, make_job(960, 64, bit_depth, 4, 27), "tile column width",
+                 "960 wide four columns");
+    expect_check(bit_depth, make_job(1000, 64, bit_depth, 4, 27), "", "1000 wide four columns");
+    expect_check(bit_depth, make_job(1024, 64, bit_depth, 4, 27), "", "1024 wide four columns");
+    expect_check(bit_depth, make_job(512, 64, bit_depth, 2, 27), "", "512 wide two columns");
+    expect_check(bit_depth, make_job(456, 64, bit_depth, 2, 27), "", "456 wide two columns");
+    expect_check(bit_depth, make_job(448, 64, bit_depth, 2, 27), "tile column width",
+                 "448 wide two columns");
+    expect_check(bit_depth, make_job(128, 128, bit_depth, 2, 27), "tile column width",
+                 "128 wide two columns");
+    expect_check(bit_depth, make_job(768, 64, bit_depth, 3, 27), "", "768 wide three columns");
+    expect_check(bit_depth, make_job(760, 64, bit_depth, 3, 27), "", "760 wide three columns");
+    expect_check(bit_depth, make_job(704, 64, bit_depth, 3, 27), "tile column width",
+                 "704 wide three columns");
+
+    // Picture QP
+    expect_check(bit_depth, make_job(128, 64, bit_depth, 1, qp_low - 1), "picture QP",
+                 "QP below range");
+    expect_check(bit_depth, make_job(128, 64, bit_depth, 1, qp_low), "", "lowest QP");
+    expect_check(bit_depth, make_job(128, 64, bit_depth, 1, 51), "", "QP 51");
+    expect_check(bit_depth, make_job(128, 64, bit_depth, 1, 52), "picture QP", "QP 52");
+
+    // Bases and strides
+    job = make_job(128, 64, bit_depth, 1, 27);
+    job.desc.cb_base[3] = 1'b1;
+    expect_check(bit_depth, job, "base alignment", "Cb base off by 8");
+    job = make_job(128, 64, bit_depth, 1, 27);
+    job.desc.qpmap_base = 40'h40_0000_0004;
+    expect_check(bit_depth, job, "base alignment", "QP map base off by 4, map disabled");
+    job = make_job(128, 64, bit_depth, 1, 27);
+    job.desc.qpmap_base = 40'h40_0000_0010;
+    job.desc.qpmap_en = 1'b1;
+    expect_check(bit_depth, job, "", "QP map enabled");
+    job = make_job(128, 64, bit_depth, 1, 27);
+    job.desc.luma_stride = StrideWidth'(256 * bytes_per_sample + 8);
+    expect_check(bit_depth, job, "stride alignment", "luma stride off by 8");
+    job = make_job(128, 64, bit_depth, 1, 27);
+    job.desc.luma_stride = StrideWidth'(128 * bytes_per_sample - 16);
+    expect_check(bit_depth, job, "luma stride", "luma stride below the row");
+    job = make_job(128, 64, bit_depth, 1, 27);
+    job.desc.chroma_stride = StrideWidth'(64 * bytes_per_sample - 16);
+    expect_check(bit_depth, job, "chroma stride", "chroma stride below the row");
+    job = make_job(128, 64, bit_depth, 1, 27);
+    job.desc.luma_stride = StrideWidth'(4096);
+    job.desc.chroma_stride = StrideWidth'(64 * bytes_per_sample);
+    expect_check(bit_depth, job, "", "padded luma stride, tight chroma stride");
   endfunction
 
   function automatic void check_cases(dy_cfg_t cfg);

@@ -5,6 +5,7 @@
 BUILD       ?= build
 VERILATOR   ?= verilator
 SLANG       ?= slang
+PYTHON      ?= python3
 MODEL_BUILD := $(BUILD)/model
 MODEL_SRC   := dv/model/dy_model.vlt -f dv/model/dy_model.f dv/model/dy_model_selftest.sv
 
@@ -15,6 +16,7 @@ model-lint:
 	$(SLANG) -Wextra -Werror --top dy_model_selftest -f dv/model/dy_model.f dv/model/dy_model_selftest.sv
 
 model-selftest:
+	mkdir -p $(MODEL_BUILD)
 	$(VERILATOR) --binary -Wall -j 0 --top-module dy_model_selftest -CFLAGS -O1 \
 	  -Mdir $(MODEL_BUILD)/obj_selftest -o selftest $(MODEL_SRC)
 	$(MODEL_BUILD)/obj_selftest/selftest +cases=dv/tests/cases
@@ -25,5 +27,5 @@ model-hevc: model-selftest
 	mkdir -p $(MODEL_BUILD)/streams
 	$(MODEL_BUILD)/obj_selftest/selftest +cases=dv/tests/cases +stream_dir=$(MODEL_BUILD)/streams
 	for dump in $(MODEL_BUILD)/streams/*.syn; do \
-	  python3 dv/model/dy_hevc_stream.py $$dump $${dump%.syn}_rec.yuv || exit 1; \
+	  $(PYTHON) dv/model/dy_hevc_stream.py $$dump $${dump%.syn}_rec.yuv || exit 1; \
 	done
