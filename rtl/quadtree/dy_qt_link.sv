@@ -1,0 +1,193 @@
+// =============================================================================
+// dy_qt_link.sv : tile channels shared by luma chain and chroma
+// =============================================================================
+
+module dy_qt_link
+  import dy_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Opens
+    input  logic         chain_open_valid_i,
+    output logic         chain_open_ready_o,
+    input  dy_nbr_open_t chain_open_i,
+    output logic         chain_open_done_o,
+    input  logic         chroma_open_valid_i,
+    output logic         chroma_open_ready_o,
+    input  dy_nbr_open_t chroma_open_i,
+    output logic         chroma_open_done_o,
+    output logic         open_valid_o,
+    input  logic         open_ready_i,
+    output dy_nbr_open_t open_o,
+    input  logic         open_done_i,
+
+    // Commits, edges come from the held set named by the owner
+    input  logic                            chain_commit_valid_i,
+    output logic                            chain_commit_ready_o,
+    input  dy_nbr_commit_t                  chain_commit_i,
+    input  logic           [           4:0] chain_edge_set_i,
+    input  logic                            chroma_commit_valid_i,
+    output logic                            chroma_commit_ready_o,
+    input  dy_nbr_commit_t                  chroma_commit_i,
+    input  logic           [           4:0] chroma_edge_set_i,
+    output logic           [           4:0] edge_set_o,
+    input  dy_sample_t     [RegionSize-1:0] edge_bottom_i,
+    input  dy_sample_t     [RegionSize-1:0] edge_right_i,
+    output logic                            commit_valid_o,
+    input  logic                            commit_ready_i,
+    output dy_nbr_commit_t                  commit_o,
+
+    // RDO requests, smaller blocks first and chroma last
+    input  logic        [NumLevels-1:0] luma_rdo_valid_i,
+    output logic        [NumLevels-1:0] luma_rdo_ready_o,
+    input  dy_rdo_req_t [NumLevels-1:0] luma_rdo_i,
+    input  logic                        chroma_rdo_valid_i,
+    output logic                        chroma_rdo_ready_o,
+    input  dy_rdo_req_t                 chroma_rdo_i,
+    output logic                        rdo_req_valid_o,
+    input  logic                        rdo_req_ready_i,
+    output dy_rdo_req_t                 rdo_req_o
+);
+
+  localparam logic [2:0] SelChroma = 3'd4;
+
+  // ===========================================================================
+  // Opens, one outstanding per tile
+  // ===========================================================================
+
+  logic open_busy_q;
+  logic open_owner_q;
+  logic open_hold_q;
+  logic open_hold_chroma_q;
+  logic open_chroma;
+
+  // A waiting open keeps its owner until it is accepted
+  assign open_chroma = open_hold_q ? open_hold_chroma_q : !chain_open_valid_i;
+  assign open_valid_o = !open_busy_q && (open_chroma ? chroma_open_valid_i : chain_open_valid_i);
+  assign open_o = open_chroma ? chroma_open_i : chain_open_i;
+  assign chain_open_ready_o = open_ready_i && !open_busy_q && !open_chroma;
+  assign chroma_open_ready_o = open_ready_i && !open_busy_q && open_chroma;
+  assign chain_open_done_o = open_done_i && !open_owner_q;
+  assign chroma_open_done_o = open_done_i && open_owner_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_busy_q        <= 1'b0;
+      open_owner_q       <= 1'b0;
+      open_hold_q        <= 1'b0;
+      open_hold_chroma_q <= 1'b0;
+    end else begin
+      open_hold_q        <= open_valid_o && !open_ready_i;
+      open_hold_chroma_q <= open_chroma;
+      if (open_valid_o && open_ready_i) begin
+        open_busy_q  <= 1'b1;
+        open_owner_q <= open_chroma;
+      end else if (open_done_i) begin
+        open_busy_q <= 1'b0;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Commits
+  // ===========================================================================
+
+  logic commit_owner_q;
+  logic commit_hold_q;
+  logic commit_chroma;
+
+  assign commit_chroma         = commit_hold_q ? commit_owner_q : !chain_commit_valid_i;
+  assign commit_valid_o        = commit_chroma ? chroma_commit_valid_i : chain_commit_valid_i;
+  assign chain_commit_ready_o  = !commit_chroma && commit_ready_i;
+  assign chroma_commit_ready_o = commit_chroma && commit_ready_i;
+  assign edge_set_o            = commit_chroma ? chroma_edge_set_i : chain_edge_set_i;
+
+  always_comb begin
+    commit_o        = commit_chroma ? chroma_commit_i : chain_commit_i;
+    commit_o.bottom = edge_bottom_i;
+    commit_o.right  = edge_right_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_hold_q  <= 1'b0;
+      commit_owner_q <= 1'b0;
+    end else begin
+      commit_hold_q  <= commit_valid_o && !commit_ready_i;
+      commit_owner_q <= commit_chroma;
+    end
+  end
+
+  // ===========================================================================
+  // RDO requests
+  // ===========================================================================
+
+  logic [NumLevels:0] rdo_valid_all;
+  logic [        2:0] rdo_sel;
+  logic [        2:0] rdo_sel_q;
+  logic               rdo_hold_q;
+
+  assign rdo_valid_all = {chroma_rdo_valid_i, luma_rdo_valid_i};
+
+  always_comb begin
+    rdo_sel = SelChroma;
+    for (int l = NumLevels - 1; l >= 0; l--) begin
+      if (luma_rdo_valid_i[l]) begin
+        rdo_sel = 3'(l);
+      end
+    end
+    if (rdo_hold_q) begin
+      rdo_sel = rdo_sel_q;
+    end
+  end
+
+  assign rdo_req_valid_o    = rdo_valid_all[rdo_sel];
+  assign rdo_req_o          = (rdo_sel == SelChroma) ? chroma_rdo_i : luma_rdo_i[rdo_sel[1:0]];
+  assign chroma_rdo_ready_o = (rdo_sel == SelChroma) && rdo_req_ready_i;
+
+  always_comb begin
+    luma_rdo_ready_o = '0;
+    if (rdo_sel != SelChroma) begin
+      luma_rdo_ready_o[rdo_sel[1:0]] = rdo_req_ready_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rdo_hold_q <= 1'b0;
+      rdo_sel_q  <= '0;
+    end else begin
+      rdo_hold_q <= rdo_req_valid_o && !rdo_req_ready_i;
+      rdo_sel_q  <= rdo_sel;
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  a_open_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    open_valid_o && !open_ready_i |=> open_valid_o && $stable(
+      open_o
+  ));
+
+  a_commit_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    commit_valid_o && !commit_ready_i |=> commit_valid_o && $stable(
+      commit_o
+  ));
+
+  a_rdo_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rdo_req_valid_o && !rdo_req_ready_i |=> rdo_req_valid_o && $stable(
+      rdo_req_o
+  ));
+
+  a_open_done_owner :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) open_done_i |-> open_busy_q);
+`endif
+
+endmodule
