@@ -122,8 +122,12 @@ multiples of 16, and strides at least the row size in bytes.
 
 Every burst is INCR with 16-byte beats (ARSIZE 4), at most 8 beats, and never
 crosses a 4 KB boundary. ARID equals the job tag. ARLOCK, ARCACHE, ARPROT and
-ARQOS are zero. At most 16 bursts are outstanding. RREADY is high outside
-reset, and read data whose RID differs from the job tag is dropped. Read data
+ARQOS are zero. At most 16 bursts are outstanding. RREADY is low while
+``rst_ni`` is low and for two cycles after it rises, because the block leaves
+reset through a two-stage synchronizer. From the third rising edge of
+``clk_i`` on it stays high, and read data whose RID differs from the job tag is
+dropped. The other outputs (PREADY, ARVALID, both TVALIDs) are held low over
+the same cycles. Read data
 returns in order because one ID is used. RRESP is ignored by the datapath.
 
 4.1 Reset and job tags

@@ -73,15 +73,16 @@ testbench self-test replays the model's own beats through them.
 * The header carries the job tag, the tile equal to TDEST, the CTU QP equal to
   ``Clip3(−QpBdOffsetY, 51, picQP + map)``, and the 64×64 split flag.
 * CTUs of a tile arrive in raster order inside the tile on both streams.
-* The CUs of a CTU cover every in-picture 8×8 block exactly once, no CU leaves
-  the picture, and the 32×32 and 16×16 split flags agree with the CU sizes,
-  including forced nodes and absent nodes.
-* The recon header repeats bits [25:0] of the syntax header, and every region
-  header repeats the region's split flags.
+* Every region with an in-picture sample has one region beat, in z-order.
+  The CUs of a CTU cover every in-picture 8×8 block exactly once, no CU leaves
+  the picture, and the split flags of the region beats agree with the CU
+  sizes, including forced nodes and absent nodes.
+* The recon header repeats bits [25:0] of the syntax header, and every recon
+  region header repeats the split flags of the syntax region beat.
 * The region QpY of every 8×8 block follows the H.265 QP prediction derived
   from the syntax record's cbf flags (specification section 8).
 * Reconstructed samples outside the picture are zero.
-* Another tile's packet cuts in only at a region boundary.
+* Another tile's packet cuts in only at a region beat or region header.
 * A CTU of row r + 2 starts on a stream only after every tile's row r has left
   on that stream.
 
@@ -207,7 +208,10 @@ bits, J, cbf, every reconstructed sample and every level with the model's
 ``code_block``. ``sweep`` runs every TU size (luma 4 to 32, chroma 4 to 16) at
 every QP′ of the variant (0 to 51, or 0 to 63 in the 10-bit variant) with up to
 seven requests in flight, ``sweep_serial`` does the same one request at a time,
-and ``sweep_heavy`` uses maximum weights to drive the bit saturation.
+and ``sweep_heavy`` uses maximum weights to drive the bit saturation. A
+prediction slot is written again only after every request of the same lane
+that uses it has answered, because the large-TU lane keeps one prediction per
+slot for all tiles and planes.
 
 ``dr10`` measures a 4×4 request alone and again right behind a 32×32 request
 of another tile. The 4×4 behind the 32×32 must return within 8 cycles of its

@@ -1,6 +1,9 @@
 # =============================================================================
-# tests.mk : test targets
+# tests.mk : test targets of the project
 # =============================================================================
 
-test:
-	@echo "no test is defined yet"; exit 1
+include dv/model/model.mk
+include dv/tb/tests.mk
+
+.PHONY: test
+test: model-selftest model-hevc test-unit test-tb

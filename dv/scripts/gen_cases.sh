@@ -1,0 +1,46 @@
+#!/usr/bin/env bash
+# =============================================================================
+# gen_cases.sh : render test pictures with ffmpeg lavfi sources
+# =============================================================================
+set -euo pipefail
+
+out_dir="$(cd "$(dirname "$0")/../tests/cases" && pwd)"
+sws="bitexact+accurate_rnd+full_chroma_int"
+
+# render NAME SIZE FORMAT GRAPH
+render() {
+  local name="$1" size="$2" format="$3" graph="$4"
+  local suffix=8b
+  [[ "$format" == yuv420p10le ]] && suffix=10b
+  ffmpeg -hide_banner -loglevel error -y -f lavfi -i "$graph" \
+    -sws_flags "$sws" -frames:v 1 -pix_fmt "$format" -f rawvideo \
+    "$out_dir/${name}_${size}_${suffix}.yuv"
+}
+
+# both variants of one source
+render_both() {
+  render "$1" "$2" yuv420p "$3"
+  render "$1" "$2" yuv420p10le "$3"
+}
+
+# Partial CTUs in both directions
+render_both testsrc2 200x72 "testsrc2=size=200x72:rate=1"
+render_both mandelbrot 72x136 "mandelbrot=size=72x136:rate=1"
+
+# Four tiles need a width of at least 1024
+render_both smptehdbars 1032x40 "smptehdbars=size=1032x40:rate=1"
+
+# Noise over mid grey, fixed seed
+render_both noise 136x72 "color=c=0x808080:size=136x72:rate=1,noise=alls=60:allf=t+u:all_seed=1234"
+
+# Flat content
+render_both flat 128x64 "color=c=0x6a7f90:size=128x64:rate=1"
+
+# Forced 32x32 and 16x16 nodes at the right and bottom edges
+render_both edges 104x56 "testsrc2=size=104x56:rate=1"
+render_both edges 72x112 "mandelbrot=size=72x112:rate=1"
+
+# Saturated 10-bit samples, left half at full scale
+ffmpeg -hide_banner -loglevel error -y -f lavfi \
+  -i "nullsrc=size=64x64:rate=1,format=yuv420p10le,geq=lum='if(lt(X,32),1023,0)':cb='if(lt(Y,16),1023,0)':cr=1023" \
+  -frames:v 1 -pix_fmt yuv420p10le -f rawvideo "$out_dir/saturated_64x64_10b.yuv"

@@ -1,0 +1,69 @@
+#!/usr/bin/env bash
+# =============================================================================
+# run_tests.sh : run a test list on a built testbench
+# =============================================================================
+# Usage: run_tests.sh BINARY LIST LOG_DIR [KNOWN_ISSUES]
+# A list line is "test seed" or "test seed xfail:TEXT". An xfail test must
+# exit non-zero and print TEXT. KNOWN_ISSUES lines are
+# "binary-name test signature reason", test "*" for every test of that
+# binary, "~" for a space in the signature. A failing test is counted as a
+# known issue only when every error line of its log holds the signature of a
+# matching line, so a new failure in the same test still fails the run.
+set -uo pipefail
+
+binary="$1"
+list="$2"
+log_dir="$3"
+known="${4:-}"
+limit="${TEST_TIMEOUT:-600}"
+name="$(basename "$binary")"
+
+# Succeeds when every error line of the log matches a known signature
+known_failure() {
+  local test="$1" log="$2" signatures
+  signatures="$(awk -v n="$name" -v t="$test" '$1 == n && ($2 == t || $2 == "*") { gsub("~", " ", $3); print $3 }' "$known")"
+  [[ -z "$signatures" ]] && return 1
+  ! grep -E "^ERROR|%Error|Assertion failed" "$log" \
+    | grep -v -e "Verilog \$stop" -e "Verilog \$finish" -e "%Fatal" \
+    | grep -v -F "$signatures" | grep -q .
+}
+
+mkdir -p "$log_dir"
+passed=0
+failed=0
+known_failed=0
+
+while read -r test seed expect; do
+  [[ -z "$test" || "$test" == \#* ]] && continue
+  log="$log_dir/${test}_${seed}.log"
+  timeout "$limit" "$binary" "+TEST=$test" "+SEED=$seed" "+verilator+seed+$seed" \
+    "+verilator+rand+reset+2" > "$log" 2>&1
+  status=$?
+  if [[ "$expect" == xfail:* ]]; then
+    if [[ $status -ne 0 ]] && grep -qF "${expect#xfail:}" "$log"; then
+      result=pass
+    else
+      result=fail
+    fi
+  elif [[ $status -eq 0 ]] && grep -q "^TEST $test PASSED" "$log"; then
+    result=pass
+  else
+    result=fail
+  fi
+  [[ $status -eq 124 ]] && echo "$name $test seed $seed: wall-clock limit of ${limit}s" >> "$log"
+
+  if [[ $result == pass ]]; then
+    passed=$((passed + 1))
+    echo "PASS  $name $test $seed"
+  elif [[ -n "$known" ]] && known_failure "$test" "$log"; then
+    known_failed=$((known_failed + 1))
+    echo "KNOWN $name $test $seed ($log)"
+  else
+    failed=$((failed + 1))
+    echo "FAIL  $name $test $seed ($log)"
+  fi
+done < "$list"
+
+echo "$name: $known_failed known issues"
+echo "$passed passed, $((failed + known_failed)) failed"
+[[ $failed -eq 0 ]]

@@ -1,0 +1,825 @@
+// =============================================================================
+// dy_tb_env.svh : test settings, environment and job sequence
+// =============================================================================
+
+// Settings of one test, chosen by name and then randomized once
+class dy_tb_settings;
+
+  string name;
+  string source = "testsrc2";  // case file stem or synthetic kind
+  bit synthetic;
+  int unsigned width = 200;
+  int unsigned height = 72;
+  int unsigned tile_cols = 1;
+  int pic_qp = -100;  // random in 22..37 when left here
+  string qpmap = "off";
+  string thresholds = "off";  // off, fire, never, random
+  bit cross_4k;
+  bit jitter_weights;
+  int unsigned latency = 150;
+  int unsigned gap_percent = 10;
+  int unsigned syn_ready = 100;
+  int unsigned rec_ready = 100;
+  int unsigned stall_cycles;  // both streams held off once
+  int unsigned error_beats;  // beats answered with SLVERR or DECERR
+  int unsigned reset_midway;  // resets under traffic before the last job
+  bit expect_reject;
+  bit regs_test;
+  bit dirty_high_bits;
+  int unsigned watchdog = 40000;
+  int unsigned max_cycles_per_ctu;  // throughput target, zero for none
+
+  function new(string name);
+    this.name = name;
+  endfunction
+
+  // ===========================================================================
+  // Test list
+  // ===========================================================================
+
+  function bit select(int unsigned bit_depth);
+    case (name)
+      "smoke": begin
+      end
+      "partial": begin
+        source = "mandelbrot";
+        width  = 72;
+        height = 136;
+      end
+      "noise_qp": begin
+        source = "noise";
+        width = 136;
+        height = 72;
+        jitter_weights = 1;
+      end
+      "qpmap": begin
+        source = "noise";
+        width  = 136;
+        height = 72;
+        qpmap  = "random";
+      end
+      "backpressure": begin
+        syn_ready   = 75;
+        rec_ready   = 75;
+        gap_percent = 30;
+      end
+      "tiles2": begin
+        source = "smptehdbars";
+        width = 1032;
+        height = 40;
+        tile_cols = 2;
+        syn_ready = 75;
+        rec_ready = 75;
+      end
+      "tiles4": begin
+        source = "smptehdbars";
+        width = 1032;
+        height = 40;
+        tile_cols = 4;
+        syn_ready = 75;
+        rec_ready = 75;
+      end
+      "saturated": begin
+        if (bit_depth > 8) begin
+          source = "saturated";
+          width  = 64;
+          height = 64;
+        end else begin
+          source = "saturated";
+          synthetic = 1;
+          width = 64;
+          height = 64;
+        end
+        dirty_high_bits = bit_depth > 8;
+      end
+      "regs": begin
+        regs_test = 1;
+        width = 200;
+        height = 72;
+      end
+      "axi_errors": begin
+        error_beats = 6;
+      end
+      "reset_midway": begin
+        reset_midway = 1;
+        syn_ready = 75;
+        rec_ready = 75;
+      end
+      "reset_twice": begin
+        source = "noise";
+        width = 136;
+        height = 72;
+        reset_midway = 2;
+        gap_percent = 40;
+      end
+
+      // Design-review findings
+      "dr01_w104": begin
+        source = "edges";
+        width  = 104;
+        height = 56;
+      end
+      "dr01_w104_th": begin
+        source = "edges";
+        width = 104;
+        height = 56;
+        thresholds = "random";
+      end
+      "dr01_h112": begin
+        source = "edges";
+        width  = 72;
+        height = 112;
+      end
+      "dr01_h112_th": begin
+        source = "edges";
+        width = 72;
+        height = 112;
+        thresholds = "random";
+      end
+      "dr01_w1064": begin
+        source = "ramp";
+        synthetic = 1;
+        width = 1064;
+        height = 72;
+        tile_cols = 4;
+        thresholds = "fire";
+      end
+      "dr04_cross4k": begin
+        cross_4k = 1;
+      end
+      "dr05_reject": begin
+        source = "flat";
+        synthetic = 1;
+        width = 960;
+        height = 64;
+        tile_cols = 4;
+        expect_reject = 1;
+      end
+      "dr05_accept": begin
+        source = "flat";
+        synthetic = 1;
+        width = 1024;
+        height = 8;
+        tile_cols = 4;
+      end
+      "dr12_lead": begin
+        source = "blocks";
+        synthetic = 1;
+        width = 1032;
+        height = 136;
+        tile_cols = 4;
+        syn_ready = 60;
+        rec_ready = 60;
+      end
+      "dr14_128": begin
+        source = "ramp";
+        synthetic = 1;
+        width = 128;
+        height = 128;
+      end
+      "dr14_1000": begin
+        source = "ramp";
+        synthetic = 1;
+        width = 1000;
+        height = 8;
+        tile_cols = 4;
+      end
+      "dr06_load": begin
+        source = "blocks";
+        synthetic = 1;
+        width = 1032;
+        height = 40;
+        tile_cols = 4;
+        pic_qp = 22;
+      end
+      "dr07_fire": begin
+        thresholds = "fire";
+      end
+      "dr08_flat_stall": begin
+        source = "flat";
+        width = 128;
+        height = 64;
+        syn_ready = 20;
+        rec_ready = 10;
+        stall_cycles = 3000;
+      end
+      "dr09_qpy": begin
+        source = "blocks";
+        synthetic = 1;
+        width = 200;
+        height = 72;
+        qpmap = "alternate";
+        pic_qp = 30;
+      end
+      "dr09_extremes": begin
+        source = "blocks";
+        synthetic = 1;
+        width = 200;
+        height = 72;
+        qpmap = "extremes";
+      end
+
+      // Long list
+      "perf_4k_off": begin
+        source = "ramp";
+        synthetic = 1;
+        width = 3840;
+        height = 128;
+        tile_cols = 4;
+        syn_ready = 75;
+        rec_ready = 75;
+        watchdog = 100000;
+        max_cycles_per_ctu = 4600;
+      end
+      "perf_4k_never": begin
+        source = "ramp";
+        synthetic = 1;
+        width = 3840;
+        height = 128;
+        tile_cols = 4;
+        syn_ready = 75;
+        rec_ready = 75;
+        thresholds = "never";
+        watchdog = 100000;
+        max_cycles_per_ctu = 4600;
+      end
+      "rdcost", "rdcost_model": begin
+      end
+      "random": begin
+        randomize_all(bit_depth);
+      end
+      default: return 0;
+    endcase
+    if (pic_qp == -100) pic_qp = $urandom_range(37, 22);
+    return 1;
+  endfunction
+
+  function void randomize_all(int unsigned bit_depth);
+    string stems[5] = '{"testsrc2", "mandelbrot", "noise", "flat", "edges"};
+    int unsigned sizes[5][2] = '{'{200, 72}, '{72, 136}, '{136, 72}, '{128, 64}, '{104, 56}};
+    int pick;
+    pick           = $urandom_range(4);
+    source         = stems[pick];
+    width          = sizes[pick][0];
+    height         = sizes[pick][1];
+    qpmap          = $urandom_range(1) ? "random" : "off";
+    thresholds     = $urandom_range(1) ? "random" : "off";
+    syn_ready      = $urandom_range(100, 40);
+    rec_ready      = $urandom_range(100, 40);
+    gap_percent    = $urandom_range(40);
+    jitter_weights = 1;
+  endfunction
+
+endclass
+
+// =============================================================================
+// Environment
+// =============================================================================
+
+class dy_tb_env;
+
+  virtual dy_tb_ctrl_if ctrl;
+  dy_tb_settings        settings;
+  dy_tb_apb_agent       apb;
+  dy_tb_axi_slave       axi;
+  dy_tb_axis_sink       syn;
+  dy_tb_axis_sink       rec;
+  dy_tb_scoreboard      scoreboard;
+  dy_tb_picture         picture;
+  dy_tb_job             job;
+  dy_model              model;
+  dy_model_picture      model_picture;
+  dy_model_job          model_job;
+  string                cases_dir;
+  int unsigned          bit_depth;
+  int unsigned          errors;
+  longint unsigned      cycle;
+  longint unsigned      job_cycles;
+  bit                   job_done;
+  int unsigned          ctus;
+
+  function new(virtual dy_tb_ctrl_if ctrl, virtual dy_tb_apb_if apb_vif,
+               virtual dy_tb_axi_if axi_vif, virtual dy_tb_axis_if syn_vif,
+               virtual dy_tb_axis_if rec_vif, string test);
+    this.ctrl = ctrl;
+    bit_depth = TbCfg.BitDepth;
+    settings  = new(test);
+    apb       = new(apb_vif);
+    axi       = new(axi_vif);
+    syn       = new(syn_vif, StreamSyntax, null);
+    rec       = new(rec_vif, StreamRecon, null);
+    model     = new(TbCfg);
+    if (!$value$plusargs("CASES=%s", cases_dir)) cases_dir = "dv/tests/cases";
+  endfunction
+
+  function void error(string text);
+    $display("ERROR: %s", $sformatf("%s", text));
+    errors++;
+  endfunction
+
+  // ===========================================================================
+  // Job preparation
+  // ===========================================================================
+
+  function bit make_picture();
+    string path;
+    picture = new(settings.width, settings.height, bit_depth);
+    if (settings.synthetic) begin
+      picture.synthesize(settings.source, $urandom);
+      return 1;
+    end
+    path = $sformatf(
+        "%s/%s_%0dx%0d_%0db.yuv",
+        cases_dir,
+        settings.source,
+        settings.width,
+        settings.height,
+        bit_depth
+    );
+    return picture.load(path);
+  endfunction
+
+  // Software steps the job tag by one for every job
+  function bit make_job(dy_tb_job previous);
+    job = new(settings.width, settings.height, settings.tile_cols, bit_depth);
+    job.cross_4k = settings.cross_4k;
+    if (!job.randomize()) begin
+      error("job randomization failed");
+      return 0;
+    end
+    if (previous != null) job.job_tag = previous.job_tag + 1'b1;
+    job.pic_qp = settings.pic_qp;
+    job.make_qpmap(settings.qpmap);
+    if (settings.jitter_weights) job.jitter_weights();
+    case (settings.thresholds)
+      "fire":
+      job.thresh = '{
+          th32: 32'd600000 << (2 * (bit_depth - 8)),
+          th16: '1,
+          th8: 32'd20000 << (2 * (bit_depth - 8))
+      };
+      "never": job.thresh = '{th32: 32'd1, th16: 32'd1, th8: 32'd1};
+      "random":
+      job.thresh = '{
+          th32: $urandom_range(400000),
+          th16: $urandom_range(100000),
+          th8: $urandom_range(25000)
+      };
+      default: job.thresh = '0;
+    endcase
+    return 1;
+  endfunction
+
+  // Expected beats from the reference model
+  function void predict();
+    dy_tb_beat_t beat[$];
+    bit          last[$];
+    string       note[$];
+
+    model_picture = new(int'(picture.width), int'(picture.height), int'(bit_depth));
+    for (int p = 0; p < 3; p++) begin
+      for (int unsigned y = 0; y < picture.plane_height(p); y++) begin
+        for (int unsigned x = 0; x < picture.plane_width(p); x++) begin
+          model_picture.set(p, x, y, int'(picture.get(p, x, y)));
+        end
+      end
+    end
+
+    model_job                    = new();
+    model_job.desc.luma_base     = job.luma_base;
+    model_job.desc.cb_base       = job.cb_base;
+    model_job.desc.cr_base       = job.cr_base;
+    model_job.desc.luma_stride   = job.luma_stride;
+    model_job.desc.chroma_stride = job.chroma_stride;
+    model_job.desc.width         = PicDimWidth'(job.width);
+    model_job.desc.height        = PicDimWidth'(job.height);
+    model_job.desc.tile_cols     = 3'(job.tile_cols);
+    model_job.desc.pic_qp        = QpWidth'(job.pic_qp);
+    model_job.desc.qpmap_base    = job.qpmap_base;
+    model_job.desc.qpmap_en      = job.qpmap_en;
+    model_job.desc.job_tag       = job.job_tag;
+    model_job.weights            = job.weights;
+    model_job.thresh             = job.thresh;
+    for (int qp = 0; qp < NumQpEntries; qp++) begin
+      model_job.lambda[qp]      = job.lambda[qp].lambda;
+      model_job.lambda_satd[qp] = job.lambda[qp].lambda_satd;
+    end
+    model_job.qp_map = job.qpmap;
+
+    model.run(model_picture, model_job);
+
+    scoreboard = new(job);
+    syn.scoreboard = scoreboard;
+    rec.scoreboard = scoreboard;
+    if (model.error != "") return;
+    ctus = 0;
+    for (int t = 0; t < NumTiles; t++) begin
+      ctus += model.ctus[t].size();
+      for (int s = 0; s < 2; s++) begin
+        beat.delete();
+        last.delete();
+        note.delete();
+        if (s == 0) begin
+          foreach (model.syn_beats[t][i]) begin
+            beat.push_back(model.syn_beats[t][i].tdata);
+            last.push_back(model.syn_beats[t][i].tlast);
+          end
+          note = model.syn_notes[t];
+        end else begin
+          foreach (model.rec_beats[t][i]) begin
+            beat.push_back(model.rec_beats[t][i].tdata);
+            last.push_back(model.rec_beats[t][i].tlast);
+          end
+          note = model.rec_notes[t];
+        end
+        scoreboard.set_expected(dy_tb_stream_e'(s), t, beat, last, note);
+      end
+    end
+  endfunction
+
+  function void load_memory();
+    int unsigned bytes;
+    bytes = bit_depth > 8 ? 2 : 1;
+    axi.mem.delete();
+    axi.load_plane(picture, 0, job.luma_base, job.luma_stride, bytes);
+    axi.load_plane(picture, 1, job.cb_base, job.chroma_stride, bytes);
+    axi.load_plane(picture, 2, job.cr_base, job.chroma_stride, bytes);
+    if (settings.dirty_high_bits) begin
+      axi.dirty_high_bits(picture, 0, job.luma_base, job.luma_stride);
+      axi.dirty_high_bits(picture, 1, job.cb_base, job.chroma_stride);
+      axi.dirty_high_bits(picture, 2, job.cr_base, job.chroma_stride);
+    end
+    if (job.qpmap_en) axi.load_qpmap(job);
+    axi.expected_id = job.job_tag;
+  endfunction
+
+  function void configure_agents();
+    axi.latency     = settings.latency;
+    axi.gap_percent = settings.gap_percent;
+    axi.error_resp.delete();
+    for (int unsigned i = 0; i < settings.error_beats; i++) begin
+      axi.error_resp[axi.beats_sent+$urandom_range(400)] = $urandom_range(1) ? AxiRespSlverr :
+          AxiRespDecerr;
+    end
+    syn.ready_percent = settings.syn_ready;
+    rec.ready_percent = settings.rec_ready;
+    if (settings.stall_cycles > 0) begin
+      syn.stall_from  = syn.cycle + 2000;
+      syn.stall_until = syn.stall_from + settings.stall_cycles;
+      rec.stall_from  = rec.cycle + 1500;
+      rec.stall_until = rec.stall_from + settings.stall_cycles;
+    end
+  endfunction
+
+  // ===========================================================================
+  // Reset
+  // ===========================================================================
+
+  task reset(int unsigned cycles);
+    ctrl.cb.rst_n <= 1'b0;
+    apb.idle();
+    repeat (cycles) @(ctrl.cb);
+    syn.flush_after_reset();
+    rec.flush_after_reset();
+
+    // The caller's next APB access starts in the first cycle after the reset
+    ctrl.cb.rst_n <= 1'b1;
+  endtask
+
+  // ===========================================================================
+  // One job
+  // ===========================================================================
+
+  function longint unsigned last_progress();
+    longint unsigned latest;
+    latest = axi.last_activity;
+    if (syn.last_activity > latest) latest = syn.last_activity;
+    if (rec.last_activity > latest) latest = rec.last_activity;
+    return latest;
+  endfunction
+
+  // Waits for the done interrupt, or stops after cut_after cycles when it is
+  // nonzero. Returns 0 when the watchdog fired.
+  task wait_done(int unsigned cut_after, output bit done);
+    longint unsigned start;
+    longint unsigned base;
+    start = axi.cycle;
+    base  = axi.cycle;
+    done  = 0;
+    forever begin
+      @(ctrl.cb);
+      if (ctrl.cb.irq_done) begin
+        done = 1;
+        break;
+      end
+      if (cut_after != 0 && axi.cycle - start >= cut_after) break;
+      if (last_progress() > base) base = last_progress();
+      if (axi.cycle - base > settings.watchdog) begin
+        error($sformatf(
+              "watchdog: no AXI or stream transfer for %0d cycles (%s)",
+              settings.watchdog,
+              scoreboard.summary()
+              ));
+        break;
+      end
+    end
+    job_cycles = axi.cycle - start;
+    job_done   = done;
+  endtask
+
+  task check_end(bit expect_error);
+    bit [31:0] data;
+    repeat (300) @(ctrl.cb);
+    apb.read(apb.RegStatus, data);
+    if (data[0]) error("STATUS.BUSY still high after the done interrupt");
+    apb.read(apb.RegIrqStatus, data);
+    if (!data[0]) error("IRQ_STATUS.DONE low after the done interrupt");
+    if (data[1] != expect_error)
+      error($sformatf("IRQ_STATUS.ERROR is %0d, expected %0d", data[1], expect_error));
+    apb.write(apb.RegIrqStatus, 32'h3);
+    @(ctrl.cb);
+    @(ctrl.cb);
+    if (ctrl.cb.irq_done || ctrl.cb.irq_error) error("interrupt still high after W1C");
+    if (!syn.idle() || !rec.idle()) error("a stream packet is still open at the end of the job");
+    if (scoreboard.expected_left() != 0) begin
+      error($sformatf("%0d expected packets never arrived", scoreboard.expected_left()));
+    end
+    scoreboard.cross_check();
+  endtask
+
+  task run_job(output bit done, input int unsigned cut_after = 0);
+    dy_tb_job previous;
+    previous = job;
+    done = 0;
+    if (!make_picture()) begin
+      error("picture could not be made");
+      return;
+    end
+    if (!make_job(previous)) return;
+    predict();
+    $display("job: %s, %s", picture.name, job.describe());
+    load_memory();
+    configure_agents();
+    apb.program_job(job);
+    apb.check_program(job);
+
+    if (model.error != "") begin
+      if (!settings.expect_reject) begin
+        error({"model rejects the descriptor: ", model.error});
+        return;
+      end
+      check_reject();
+      done = 1;
+      return;
+    end
+    if (settings.expect_reject) begin
+      error("model accepts a descriptor that the test expects to be rejected");
+      return;
+    end
+
+    apb.start();
+    wait_done(cut_after, done);
+  endtask
+
+  // A rejected descriptor starts nothing and raises the error interrupt
+  task check_reject();
+    bit [31:0] data;
+    int unsigned bursts;
+    bursts = axi.bursts;
+    apb.start();
+    repeat (200) @(ctrl.cb);
+    if (!ctrl.cb.irq_error) error("no error interrupt for a rejected descriptor");
+    apb.read(apb.RegIrqStatus, data);
+    if (data[1:0] != 2'b10)
+      error($sformatf("IRQ_STATUS %b after a rejected descriptor", data[1:0]));
+    apb.read(apb.RegStatus, data);
+    if (data[0]) error("BUSY high after a rejected descriptor");
+    if (axi.bursts != bursts || syn.beats != 0 || rec.beats != 0) begin
+      error("a rejected descriptor produced bus or stream traffic");
+    end
+    apb.write(apb.RegIrqStatus, 32'h3);
+  endtask
+
+  // ===========================================================================
+  // Register checks
+  // ===========================================================================
+
+  task check_registers();
+    bit [31:0] data;
+    bit        done;
+    apb.check(apb.RegId, 32'h4459_494D, "ID");
+    apb.check(apb.RegVersion, 32'h0001_0000, "VERSION");
+    apb.check(apb.RegStatus, 32'h0, "STATUS after reset");
+    apb.check(apb.RegTh8, 32'h0, "TH8 after reset");
+    apb.read(12'h03C, data, 1'b1);
+    apb.write(12'h7F0, 32'h1, 1'b1);
+
+    // Configuration writes while busy are refused
+    run_job(done, 400);
+    apb.busy(data[0]);
+    if (!data[0]) begin
+      error("BUSY low shortly after START");
+    end else begin
+      apb.write(apb.RegPicQp, 32'd40, 1'b1);
+      apb.check(apb.RegPicQp, 32'(job.pic_qp) & 32'h7F, "PIC_QP after a refused write");
+      apb.write(apb.RegCtrl, 32'h1);
+    end
+    wait_done(0, done);
+    if (!done) return;
+    check_end(1'b0);
+  endtask
+
+  // ===========================================================================
+  // Test body
+  // ===========================================================================
+
+  task run();
+    bit done;
+    bit [31:0] data;
+    if (!settings.select(bit_depth)) begin
+      error({"unknown test ", settings.name});
+      return;
+    end
+
+    fork
+      axi.run();
+      syn.run();
+      rec.run();
+    join_none
+
+    ctrl.cb.rst_n <= 1'b0;
+    apb.idle();
+    repeat (5) @(ctrl.cb);
+    ctrl.cb.rst_n <= 1'b1;
+    @(ctrl.cb);
+
+    if (settings.regs_test) begin
+      check_registers();
+      return;
+    end
+    if (settings.name == "rdcost") begin
+      run_rdcost(1'b1);
+      return;
+    end
+
+    for (int unsigned r = 0; r < settings.reset_midway; r++) begin
+      run_job(done, 1500 + $urandom_range(6000));
+      if (done) error("job finished before the reset, so the reset was not under traffic");
+      syn.drop_cut = 1;
+      rec.drop_cut = 1;
+      reset(2 + $urandom_range(5));
+
+      // First cycle after the reset
+      apb.check(apb.RegId, 32'h4459_494D, "ID in the first cycle after reset");
+      apb.check(apb.RegStatus, 32'h0, "STATUS after reset");
+      syn.beats = 0;
+      rec.beats = 0;
+    end
+
+    run_job(done);
+    if (!done || settings.expect_reject) return;
+    check_end(settings.error_beats != 0);
+    if (settings.max_cycles_per_ctu != 0 && job_cycles > longint'(settings.max_cycles_per_ctu) * ctus) begin
+      error($sformatf(
+            "%0d cycles per CTU, above the target of %0d",
+            job_cycles / ctus,
+            settings.max_cycles_per_ctu
+            ));
+    end
+    if (settings.error_beats != 0 && axi.errors_injected == 0) begin
+      error("no error response was injected");
+    end
+  endtask
+
+  // ===========================================================================
+  // Summed RD cost against the exhaustive search
+  // ===========================================================================
+
+  // The design's decisions equal the fast model's when the streams match, so
+  // the fast model's summed cost stands for the design's. With the design
+  // left out, only the model's own gap is measured.
+  task run_rdcost(bit with_design);
+    int      qp_list    [4] = '{22, 27, 32, 37};
+    dy_model exhaustive;
+    longint  fast_cost;
+    longint  best_cost;
+    bit      done;
+    exhaustive        = new(TbCfg);
+    exhaustive.search = DyModelExhaustive;
+    for (int i = 0; i < 4; i++) begin
+      settings.pic_qp = qp_list[i];
+      if (with_design) begin
+        run_job(done);
+        if (!done) return;
+        check_end(1'b0);
+      end else begin
+        if (!make_picture() || !make_job(job)) return;
+        predict();
+      end
+      if (model.error != "") begin
+        error({"model rejects the descriptor: ", model.error});
+        return;
+      end
+      exhaustive.run(model_picture, model_job);
+      fast_cost = model.luma_cost + model.chroma_cost;
+      best_cost = exhaustive.luma_cost + exhaustive.chroma_cost;
+      $display("rdcost: QP %0d fast %0d exhaustive %0d, %0.2f %% above", qp_list[i], fast_cost,
+               best_cost, 100.0 * (real'(fast_cost) / real'(best_cost) - 1.0));
+      if (fast_cost * 100 > best_cost * 108) begin
+        error($sformatf(
+              "QP %0d: summed RD cost %0d is more than 8 %% above the exhaustive %0d",
+              qp_list[i],
+              fast_cost,
+              best_cost
+              ));
+      end
+    end
+  endtask
+
+  // ===========================================================================
+  // Self-test of the sinks and the scoreboard
+  // ===========================================================================
+
+  // The model's own beats are played into the sinks. With corrupt set, one
+  // in-picture luma sample is flipped, and exactly that beat must be reported.
+  task run_replay(virtual dy_tb_axis_src_if syn_vif, virtual dy_tb_axis_src_if rec_vif,
+                  bit corrupt);
+    dy_tb_replay syn_replay;
+    dy_tb_replay rec_replay;
+    int unsigned waited;
+    if (!settings.select(bit_depth)) begin
+      error({"unknown test ", settings.name});
+      return;
+    end
+    if (!make_picture() || !make_job(null)) begin
+      error("picture or job could not be made");
+      return;
+    end
+    predict();
+    if (model.error != "") begin
+      error({"model rejects the descriptor: ", model.error});
+      return;
+    end
+    $display("replay: %s, %s", picture.name, job.describe());
+    syn_replay = new(syn_vif);
+    rec_replay = new(rec_vif);
+    syn_replay.beat = model.syn_beats;
+    rec_replay.beat = model.rec_beats;
+    if (corrupt) rec_replay.beat[0][2].tdata[0] ^= 1'b1;
+    configure_agents();
+    ctrl.cb.rst_n <= 1'b0;
+    repeat (3) @(ctrl.cb);
+    ctrl.cb.rst_n <= 1'b1;
+    @(ctrl.cb);
+    fork
+      syn.run();
+      rec.run();
+      syn_replay.run();
+      rec_replay.run();
+    join_none
+    waited = 0;
+    while (!(syn_replay.empty() && rec_replay.empty()) && waited < 1000000) begin
+      @(ctrl.cb);
+      waited++;
+    end
+    repeat (10) @(ctrl.cb);
+    if (!syn.idle() || !rec.idle()) error("a stream packet is still open after the replay");
+    if (scoreboard.expected_left() != 0) begin
+      error($sformatf("%0d expected packets never arrived", scoreboard.expected_left()));
+    end
+    scoreboard.cross_check();
+    if (corrupt) begin
+      if (scoreboard.mismatched_beats == 1 && scoreboard.errors == 1) begin
+        $display("replay: the flipped sample was reported, as it must be");
+        scoreboard.errors = 0;
+      end else begin
+        error($sformatf(
+              "flipped sample gave %0d differing beats and %0d scoreboard errors",
+              scoreboard.mismatched_beats,
+              scoreboard.errors
+              ));
+      end
+    end
+  endtask
+
+  function void report();
+    int unsigned total;
+    total = total_errors();
+    $display("%s", axi.summary());
+    $display("streams: syntax %0d beats %0d packets, recon %0d beats %0d packets, %0d cut",
+             syn.beats, syn.packets, rec.beats, rec.packets, syn.cut_packets + rec.cut_packets);
+    if (scoreboard != null) $display("scoreboard: %s", scoreboard.summary());
+    if (ctus != 0 && job_done) begin
+      $display("performance: %0d cycles for %0d CTUs, %0d cycles per CTU", job_cycles, ctus,
+               job_cycles / ctus);
+    end
+    $display("TEST %s %s: %0d errors", settings.name, total == 0 ? "PASSED" : "FAILED", total);
+  endfunction
+
+  function int unsigned total_errors();
+    return errors + apb.errors + axi.errors + syn.errors + rec.errors
+         + (scoreboard == null ? 0 : scoreboard.errors + scoreboard.records.errors) + apb.vif.failures + axi.vif.failures
+         + syn.vif.failures + rec.vif.failures;
+  endfunction
+
+endclass

@@ -1,0 +1,579 @@
+// =============================================================================
+// dy_unit_pred_tb.sv : predictor, SATD and shortlist unit testbench
+// =============================================================================
+
+module dy_unit_pred_tb;
+
+  import dy_pkg::*;
+  import dy_model_pkg::*;
+
+`ifdef DY_VARIANT_10B
+  localparam dy_cfg_t Cfg = DyCfg10bit;
+`else
+  localparam dy_cfg_t Cfg = DyCfg8bit;
+`endif
+
+  localparam int BitDepth = Cfg.BitDepth;
+  localparam int NumRdo = Cfg.NumRdoCand;
+  localparam int Watchdog = 5000;
+
+  logic clk;
+  logic rst_n;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // ===========================================================================
+  // Design
+  // ===========================================================================
+
+  dy_ctu_ctx_t [NumTiles-1:0] ctu_ctx;
+  dy_weights_t                weights;
+  logic                       pass_valid;
+  logic                       pass_ready;
+  dy_pass_t                   pass;
+  logic                       ref_req_valid;
+  dy_ref_req_t                ref_req;
+  dy_ref_set_t                ref_rsp;
+  logic                       md_req_valid;
+  logic                       md_req_ready;
+  dy_md_req_t                 md_req;
+  logic                       md_rsp_valid;
+  dy_md_rsp_t                 md_rsp;
+  logic                       pred_wr_valid;
+  dy_pred_wr_t                pred_wr;
+  logic                       rmd_valid;
+  dy_rmd_rsp_t                rmd;
+  logic                       pass_done_valid;
+  dy_pass_t                   pass_done;
+  logic                       busy;
+
+  dy_pred #(
+      .Cfg(Cfg)
+  ) u_dut (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .ctu_ctx_i        (ctu_ctx),
+      .weights_i        (weights),
+      .pass_valid_i     (pass_valid),
+      .pass_ready_o     (pass_ready),
+      .pass_i           (pass),
+      .ref_req_valid_o  (ref_req_valid),
+      .ref_req_o        (ref_req),
+      .ref_rsp_i        (ref_rsp),
+      .md_req_valid_o   (md_req_valid),
+      .md_req_ready_i   (md_req_ready),
+      .md_req_o         (md_req),
+      .md_rsp_valid_i   (md_rsp_valid),
+      .md_rsp_i         (md_rsp),
+      .pred_wr_valid_o  (pred_wr_valid),
+      .pred_wr_o        (pred_wr),
+      .rmd_valid_o      (rmd_valid),
+      .rmd_o            (rmd),
+      .pass_done_valid_o(pass_done_valid),
+      .pass_done_o      (pass_done),
+      .busy_o           (busy)
+  );
+
+  // ===========================================================================
+  // Neighbor manager and MD store
+  // ===========================================================================
+
+  dy_ref_set_t ref_set          [NumTiles][NumRefSlots];
+  int          orig             [NumTiles][          3] [64*64];  // chroma uses 32x32 of it
+  int          md_ready_percent;
+  int          errors;
+  bit          verbose;
+  bit          serial;
+
+  // Reference set, one cycle after the request
+  always_ff @(posedge clk) begin
+    if (ref_req_valid) ref_rsp <= ref_set[ref_req.tile][ref_req.slot];
+    else ref_rsp <= 'x;
+  end
+
+  // MD store: random ready, answer two cycles after the accept
+  logic       md_accept[2];
+  dy_md_req_t md_pipe  [2];
+
+  always_ff @(posedge clk) begin
+    md_req_ready <= $urandom_range(99) < md_ready_percent;
+    md_accept[0] <= md_req_valid && md_req_ready && rst_n;
+    md_pipe[0]   <= md_req;
+    md_accept[1] <= md_accept[0];
+    md_pipe[1]   <= md_pipe[0];
+  end
+
+  always_comb begin
+    md_rsp_valid = md_accept[1];
+    md_rsp       = 'x;
+    if (md_accept[1]) begin
+      for (int i = 0; i < MdWordSamples; i++) begin
+        md_rsp.samples[i] = SampleWidth'(orig[md_pipe[1].tile][md_pipe[1].plane]
+                                            [(4*int'(md_pipe[1].blk_y)+i/8)*64+8*int'(md_pipe[1].blk_x)+i%8]);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Expected predictions
+  // ===========================================================================
+
+  typedef struct {
+    dy_tile_t      tile;
+    dy_pass_kind_e kind;
+    dy_plane_e     plane;
+    int            cand;
+    int            n;
+    dy_model_blk_t pred;
+    bit            seen[32];
+  } expect_pred_t;
+
+  expect_pred_t expected      [$];
+  longint       cycle;
+  longint       last_progress;
+  int           passes_sent;
+  int           passes_done;
+  int           rmd_seen;
+  int           beats_checked;
+  dy_rmd_rsp_t  rmd_last;
+
+  always_ff @(posedge clk) cycle <= cycle + 1;
+
+  function automatic void fail(string text);
+    errors++;
+    if (errors <= 20) $display("ERROR: %s", text);
+  endfunction
+
+  function automatic int find_pred(dy_tile_t tile, dy_pass_kind_e kind, dy_plane_e plane, int cand);
+    foreach (expected[i]) begin
+      if (expected[i].tile == tile && expected[i].kind == kind && expected[i].plane == plane
+          && expected[i].cand == cand)
+        return i;
+    end
+    return -1;
+  endfunction
+
+  // Beat b holds samples 32*b to 32*b+31 of the block in raster order, and a
+  // 4x4 block fills lanes 0 to 15 of its own beat, tagged with its list index
+  function automatic void check_beat(int index, int beat, int lane_from, int lane_to, int offset);
+    int position;
+    for (int i = lane_from; i <= lane_to; i++) begin
+      position = 32 * beat + i - offset;
+      if (int'(pred_wr.samples[i]) != expected[index].pred[position]) begin
+        fail($sformatf(
+             "%0dx%0d mode cand %0d kind %0d: predicted sample %0d is %0d, expected %0d",
+             expected[index].n,
+             expected[index].n,
+             expected[index].cand,
+             expected[index].kind,
+             position,
+             pred_wr.samples[i],
+             expected[index].pred[position]
+             ));
+        return;
+      end
+    end
+    expected[index].seen[beat] = 1;
+    beats_checked++;
+  endfunction
+
+  always @(posedge clk) begin
+    int index;
+    if (rst_n && pred_wr_valid) begin
+      last_progress = cycle;
+      if (verbose) begin
+        $display("%0d: pred_wr tile %0d kind %0d level %0d plane %0d cand %0d beat %0d", cycle,
+                 pred_wr.tile, pred_wr.kind, pred_wr.level, pred_wr.plane, pred_wr.cand,
+                 pred_wr.beat);
+      end
+      index = find_pred(pred_wr.tile, pred_wr.kind, pred_wr.plane, int'(pred_wr.cand));
+      if (index < 0) begin
+        fail($sformatf(
+             "unexpected prediction write: tile %0d kind %0d plane %0d cand %0d",
+             pred_wr.tile,
+             pred_wr.kind,
+             pred_wr.plane,
+             pred_wr.cand
+             ));
+      end else if (expected[index].n == 4) begin
+        check_beat(index, 0, 0, 15, 0);
+      end else begin
+        check_beat(index, int'(pred_wr.beat), 0, 31, 0);
+      end
+    end
+    if (rst_n && pass_done_valid) begin
+      last_progress = cycle;
+      if (verbose) $display("%0d: pass done cand %0d", cycle, pass_done.cand);
+      passes_done++;
+    end
+    if (rst_n && rmd_valid) begin
+      last_progress = cycle;
+      if (verbose) $display("%0d: shortlist %p", cycle, rmd.short_idx);
+      rmd_seen++;
+      rmd_last = rmd;
+    end
+  end
+
+  // ===========================================================================
+  // Stimulus
+  // ===========================================================================
+
+  task automatic send_pass(dy_pass_t value);
+    pass_valid <= 1'b1;
+    pass       <= value;
+    do @(posedge clk); while (!pass_ready);
+    if (verbose) begin
+      $display(
+          "%0d: pass tile %0d kind %0d level %0d plane %0d cand %0d mode %0d strip %0d last %0d",
+          cycle, value.tile, value.kind, value.level, value.plane, value.cand, value.mode,
+          value.strip, value.last);
+    end
+    pass_valid <= 1'b0;
+    passes_sent++;
+    if (serial) wait_idle(passes_sent);
+  endtask
+
+  task automatic wait_idle(int passes);
+    last_progress = cycle;
+    while (passes_done < passes && cycle - last_progress < Watchdog) @(posedge clk);
+    repeat (40) @(posedge clk);
+    if (passes_done < passes)
+      fail($sformatf("watchdog: %0d of %0d passes done", passes_done, passes));
+  endtask
+
+  function automatic void random_orig(dy_tile_t tile);
+    int top;
+    int base;
+    top = (1 << BitDepth) - 1;
+    for (int p = 0; p < 3; p++) begin
+      base = $urandom_range(top);
+      foreach (orig[tile][p][i]) begin
+        orig[tile][p][i] = dy_model_lib::clip3(0, top, base + $urandom_range(64) - 32);
+      end
+    end
+  endfunction
+
+  // Raw reference samples, smooth now and then so the 32x32 bilinear filter
+  // is taken
+  function automatic void random_refs(output dy_model_refs_t refs);
+    int top;
+    int base;
+    bit smooth;
+    top    = (1 << BitDepth) - 1;
+    base   = $urandom_range(top);
+    smooth = $urandom_range(3) == 0;
+    foreach (refs[i]) begin
+      refs[i] = smooth ? dy_model_lib::clip3(0, top, base + i / 16) : $urandom_range(3) == 0 ?
+          $urandom_range(top) : dy_model_lib::clip3(0, top, base + $urandom_range(40) - 20);
+    end
+  endfunction
+
+  function automatic dy_ref_line_t to_line(dy_model_refs_t refs);
+    dy_ref_line_t line;
+    for (int i = 0; i < RefSpan; i++) begin
+      line.left[i] = SampleWidth'(refs[i]);
+      line.top[i]  = SampleWidth'(refs[ModelRefTop+i]);
+    end
+    line.corner = SampleWidth'(refs[ModelRefCorner]);
+    return line;
+  endfunction
+
+  // One luma PU: RMD passes, then RDO passes of the shortlist for 16x16 and
+  // 32x32, checked against the model
+  task automatic run_pu(dy_tile_t tile, int n, int force_mode);
+    dy_model_refs_t raw;
+    dy_model_refs_t smoothed;
+    dy_model_blk_t  pred;
+    dy_model_blk_t  resid;
+    dy_model_blk_t  block;
+    int             mpm          [           3];
+    int             pruner       [           2];
+    bit             pruner_valid [           2];
+    int             list         [ModelMaxCand];
+    int             num;
+    longint         cost         [ModelMaxCand];
+    int             short_index  [ModelMaxCand];
+    int             x0;
+    int             y0;
+    int             strips;
+    int             start_passes;
+    int             start_rmd;
+    dy_level_t      level;
+    dy_pass_t       value;
+    expect_pred_t   entry;
+    int             cand_step;
+
+    level = dy_level_t'(dy_model_lib::log2_size(n) - 2);
+    x0    = n * $urandom_range(64 / n - 1);
+    y0    = n * $urandom_range(64 / n - 1);
+    random_orig(tile);
+    random_refs(raw);
+    dy_model_lib::smooth_refs(n, BitDepth, raw, smoothed);
+    dy_model_lib::derive_mpm($urandom_range(34), $urandom_range(34), mpm);
+    pruner       = '{force_mode, $urandom_range(34)};
+    pruner_valid = '{1, $urandom_range(1)};
+    dy_model_lib::cand_list(mpm, pruner, pruner_valid, list, num);
+
+    ref_set[tile][level].raw      = to_line(raw);
+    ref_set[tile][level].filtered = to_line(smoothed);
+    ref_set[tile][level].cand.num = 3'(num);
+    for (int i = 0; i < MaxCand; i++) ref_set[tile][level].cand.list[i] = dy_mode_t'(list[i]);
+    for (int i = 0; i < 3; i++) ref_set[tile][level].cand.mpm[i] = dy_mode_t'(mpm[i]);
+
+    // Model results
+    expected.delete();
+    for (int c = 0; c < num; c++) begin
+      dy_model_lib::predict(n, list[c], 1'b1, BitDepth, dy_model_lib::filter_flag(n, list[c]
+                            ) ? smoothed : raw, pred);
+      for (int i = 0; i < ModelMaxBlk; i++) resid[i] = 0;
+      for (int y = 0; y < n; y++) begin
+        for (int x = 0; x < n; x++) resid[y*n+x] = orig[tile][0][(y0+y)*64+x0+x] - pred[y*n+x];
+      end
+      cost[c] = dy_model_lib::satd_cost(
+          dy_model_lib::satd(
+              n, resid
+          ),
+          int'(ctu_ctx[tile].lambda_satd),
+          dy_model_lib::mode_bits(
+              list[c], mpm, weights)
+      );
+      if (n <= 8) begin
+        entry.tile  = tile;
+        entry.kind  = PassRmd;
+        entry.plane = PlaneY;
+        entry.cand  = c;
+        entry.n     = n;
+        entry.pred  = pred;
+        foreach (entry.seen[i]) entry.seen[i] = 0;
+        expected.push_back(entry);
+      end
+    end
+    for (int c = num; c < ModelMaxCand; c++) cost[c] = 0;
+    dy_model_lib::shortlist(cost, num, NumRdo, short_index);
+
+    // RMD passes
+    start_passes = passes_done;
+    start_rmd    = rmd_seen;
+    strips       = n == 32 ? 4 : 1;
+    cand_step    = n == 4 ? 2 : 1;
+    for (int c = 0; c < num; c += cand_step) begin
+      for (int s = 0; s < strips; s++) begin
+        value       = '0;
+        value.tile  = tile;
+        value.kind  = PassRmd;
+        value.level = level;
+        value.x4    = dy_pos_t'(x0 / 4);
+        value.y4    = dy_pos_t'(y0 / 4);
+        value.plane = PlaneY;
+        value.cand  = dy_cand_idx_t'(c);
+        value.mode  = dy_mode_t'(list[c]);
+        value.strip = 2'(s);
+        value.last  = c + cand_step >= num && s == strips - 1;
+        value.epoch = dy_epoch_t'($urandom_range(3));
+        send_pass(value);
+      end
+    end
+    wait_idle(passes_sent);
+
+    if (rmd_seen != start_rmd + 1) begin
+      fail($sformatf("%0dx%0d PU: %0d shortlist answers, expected one", n, n, rmd_seen - start_rmd
+           ));
+    end else begin
+      for (int r = 0; r < NumRdo && r < num; r++) begin
+        if (int'(rmd_last.short_idx[r]) != short_index[r]
+            || int'(rmd_last.short_mode[r]) != list[short_index[r]]) begin
+          fail($sformatf(
+               "%0dx%0d PU: shortlist entry %0d is index %0d mode %0d, expected index %0d mode %0d (costs %p)",
+               n,
+               n,
+               r,
+               rmd_last.short_idx[r],
+               rmd_last.short_mode[r],
+               short_index[r],
+               list[short_index[r]],
+               cost
+               ));
+        end
+      end
+      for (int i = 0; i < 3; i++) begin
+        if (int'(rmd_last.mpm[i]) != mpm[i]) fail("shortlist answer carries the wrong MPMs");
+      end
+      if (rmd_last.tile != tile || rmd_last.level != level || rmd_last.x4 != dy_pos_t'(x0 / 4)
+          || rmd_last.y4 != dy_pos_t'(y0 / 4)) begin
+        fail("shortlist answer carries the wrong PU tags");
+      end
+    end
+    check_all_seen();
+
+    // RDO prediction passes of the shortlist
+    if (n >= 16) begin
+      expected.delete();
+      for (int r = 0; r < NumRdo && r < num; r++) begin
+        dy_model_lib::predict(n, list[short_index[r]], 1'b1, BitDepth, dy_model_lib::filter_flag(
+                              n, list[short_index[r]]) ? smoothed : raw, block);
+        entry.tile  = tile;
+        entry.kind  = PassRdo;
+        entry.plane = PlaneY;
+        entry.cand  = r;
+        entry.n     = n;
+        entry.pred  = block;
+        foreach (entry.seen[i]) entry.seen[i] = 0;
+        expected.push_back(entry);
+        for (int s = 0; s < strips; s++) begin
+          value       = '0;
+          value.tile  = tile;
+          value.kind  = PassRdo;
+          value.level = level;
+          value.x4    = dy_pos_t'(x0 / 4);
+          value.y4    = dy_pos_t'(y0 / 4);
+          value.plane = PlaneY;
+          value.cand  = dy_cand_idx_t'(r);
+          value.mode  = dy_mode_t'(list[short_index[r]]);
+          value.strip = 2'(s);
+          send_pass(value);
+        end
+      end
+      wait_idle(passes_sent);
+      check_all_seen();
+    end
+  endtask
+
+  // One chroma block of each plane with the given mode
+  task automatic run_chroma(dy_tile_t tile, int n, int mode);
+    dy_model_refs_t raw;
+    dy_model_blk_t  block;
+    expect_pred_t   entry;
+    dy_pass_t       value;
+    int             x0;
+    int             y0;
+    dy_level_t      level;
+    level = dy_level_t'(dy_model_lib::log2_size(n) - 2);
+    x0    = n * $urandom_range(32 / n - 1);
+    y0    = n * $urandom_range(32 / n - 1);
+    expected.delete();
+    for (int p = 1; p < 3; p++) begin
+      random_refs(raw);
+      ref_set[tile][p==1?SlotCb : SlotCr].raw      = to_line(raw);
+      ref_set[tile][p==1?SlotCb : SlotCr].filtered = to_line(raw);
+      dy_model_lib::predict(n, mode, 1'b0, BitDepth, raw, block);
+      entry.tile  = tile;
+      entry.kind  = PassChroma;
+      entry.plane = dy_plane_e'(p);
+      entry.cand  = 1;
+      entry.n     = n;
+      entry.pred  = block;
+      foreach (entry.seen[i]) entry.seen[i] = 0;
+      expected.push_back(entry);
+      value       = '0;
+      value.tile  = tile;
+      value.kind  = PassChroma;
+      value.level = level;
+      value.x4    = dy_pos_t'(x0 / 4);
+      value.y4    = dy_pos_t'(y0 / 4);
+      value.plane = dy_plane_e'(p);
+      value.cand  = 3'd1;
+      value.mode  = dy_mode_t'(mode);
+      send_pass(value);
+    end
+    wait_idle(passes_sent);
+    check_all_seen();
+  endtask
+
+  function automatic void check_all_seen();
+    int beats;
+    foreach (expected[i]) begin
+      beats = (expected[i].n * expected[i].n + 31) / 32;
+      for (int b = 0; b < beats; b++) begin
+        if (!expected[i].seen[b]) begin
+          fail($sformatf(
+               "%0dx%0d kind %0d plane %0d cand %0d: prediction beat %0d never written",
+               expected[i].n,
+               expected[i].n,
+               expected[i].kind,
+               expected[i].plane,
+               expected[i].cand,
+               b
+               ));
+          break;
+        end
+      end
+    end
+  endfunction
+
+  // ===========================================================================
+  // Tests
+  // ===========================================================================
+
+  initial begin
+    string test;
+    int    seed;
+    int    sizes[4] = '{4, 8, 16, 32};
+    if (!$value$plusargs("TEST=%s", test)) test = "modes";
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    verbose = $test$plusargs("VERBOSE");
+    serial = test == "serial" || test == "stall";
+    errors = 0;
+    cycle = 0;
+    passes_sent = 0;
+    passes_done = 0;
+    rmd_seen = 0;
+    beats_checked = 0;
+    md_ready_percent = test == "stall" ? 40 : 100;
+    rst_n = 1'b1;
+    pass_valid = 1'b0;
+    pass = '0;
+    weights = '{
+        zero: 12'd16,
+        nonzero: 12'd24,
+        last: 12'd16,
+        mag1: 12'd16,
+        mag2: 12'd40,
+        mag3: 12'd72,
+        mag4: 12'd160,
+        mpm0: 12'd16,
+        mpm12: 12'd40,
+        rem: 12'd88,
+        split: 12'd16,
+        part: 12'd24,
+        chroma_dm: 12'd8,
+        chroma_other: 12'd40
+    };
+    for (int t = 0; t < NumTiles; t++) begin
+      ctu_ctx[t]             = '0;
+      ctu_ctx[t].valid       = 1'b1;
+      ctu_ctx[t].qp          = 7'sd30;
+      ctu_ctx[t].lambda_satd = dy_lambda_satd_t'($urandom_range(5000, 200) << (BitDepth - 8));
+      ctu_ctx[t].lambda      = dy_lambda_t'($urandom_range(200000, 2000));
+    end
+    #1 rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (4) @(posedge clk);
+
+    // Every mode at every PU size, then chroma at every block size
+    case (test)
+      "modes", "stall", "serial": begin
+        foreach (sizes[s]) begin
+          for (int mode = 0; mode < 35; mode++)
+          run_pu(dy_tile_t'($urandom_range(3)), sizes[s], mode);
+        end
+        for (int n = 4; n <= 16; n *= 2) begin
+          for (int mode = 0; mode < 35; mode += (test == "stall" ? 5 : 1)) begin
+            run_chroma(dy_tile_t'($urandom_range(3)), n, mode);
+          end
+        end
+      end
+      default: fail({"unknown test ", test});
+    endcase
+
+    $display("%0d passes, %0d shortlists, %0d prediction beats checked", passes_done, rmd_seen,
+             beats_checked);
+    if (beats_checked == 0 || rmd_seen == 0) fail("nothing was checked");
+    $display("TEST %s %s: %0d errors", test, errors == 0 ? "PASSED" : "FAILED", errors);
+    if (errors != 0) $fatal(1, "test %s failed", test);
+    $finish;
+  end
+
+endmodule

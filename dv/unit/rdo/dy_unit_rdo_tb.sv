@@ -1,0 +1,559 @@
+// =============================================================================
+// dy_unit_rdo_tb.sv : RDO datapath unit testbench
+// =============================================================================
+
+module dy_unit_rdo_tb;
+
+  import dy_pkg::*;
+  import dy_model_pkg::*;
+
+`ifdef DY_VARIANT_10B
+  localparam dy_cfg_t Cfg = DyCfg10bit;
+`else
+  localparam dy_cfg_t Cfg = DyCfg8bit;
+`endif
+
+  localparam int BitDepth = Cfg.BitDepth;
+  localparam int QpBdOffset = 6 * (BitDepth - 8);
+  localparam int OrigLatency = 2;
+  localparam int Watchdog = 20000;
+  localparam int Dr10Margin = 8;
+
+  logic clk;
+  logic rst_n;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // ===========================================================================
+  // Design
+  // ===========================================================================
+
+  dy_weights_t            weights;
+  logic                   pred_wr_valid;
+  dy_pred_wr_t            pred_wr;
+  logic                   req_valid;
+  logic                   req_ready;
+  dy_rdo_req_t            req;
+  logic             [1:0] orig_req_valid;
+  dy_rdo_orig_req_t [1:0] orig_req;
+  dy_rdo_orig_rsp_t [1:0] orig_rsp;
+  logic                   data_valid;
+  dy_rdo_data_t           data;
+  logic                   rsp_valid;
+  dy_rdo_rsp_t            rsp;
+
+  dy_rdo #(
+      .Cfg(Cfg)
+  ) u_dut (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .weights_i       (weights),
+      .pred_wr_valid_i (pred_wr_valid),
+      .pred_wr_i       (pred_wr),
+      .req_valid_i     (req_valid),
+      .req_ready_o     (req_ready),
+      .req_i           (req),
+      .orig_req_valid_o(orig_req_valid),
+      .orig_req_o      (orig_req),
+      .orig_rsp_i      (orig_rsp),
+      .data_valid_o    (data_valid),
+      .data_o          (data),
+      .rsp_valid_o     (rsp_valid),
+      .rsp_o           (rsp)
+  );
+
+  // ===========================================================================
+  // RDO original store, fixed latency 2
+  // ===========================================================================
+
+  // Current CTU of each tile, luma 64x64 and chroma 32x32
+  int                     orig_luma      [   NumTiles] [64*64];
+  int                     orig_chroma    [   NumTiles] [    2] [32*32];
+  dy_rdo_orig_req_t [1:0] orig_pipe      [OrigLatency];
+  logic             [1:0] orig_pipe_valid[OrigLatency];
+  int                     errors;
+  bit                     verbose;
+
+  always_ff @(posedge clk) begin
+    orig_pipe[0]       <= orig_req;
+    orig_pipe_valid[0] <= orig_req_valid;
+    for (int i = 1; i < OrigLatency; i++) begin
+      orig_pipe[i]       <= orig_pipe[i-1];
+      orig_pipe_valid[i] <= orig_pipe_valid[i-1];
+    end
+  end
+
+  function automatic dy_rdo_orig_rsp_t orig_block(dy_rdo_orig_req_t request);
+    dy_rdo_orig_rsp_t answer;
+    int x0;
+    int y0;
+    x0 = 4 * int'(request.x4);
+    y0 = 4 * int'(request.y4);
+    for (int i = 0; i < LaneSamples; i++) begin
+      if (request.plane == PlaneY) begin
+        answer.samples[i] = SampleWidth'(orig_luma[request.tile][(y0+i/4)*64+x0+i%4]);
+      end else begin
+        answer.samples[i] = SampleWidth'(orig_chroma[request.tile][request.plane == PlaneCb ? 0 : 1]
+                                                    [((y0+i/4)%32)*32+(x0+i%4)%32]);
+      end
+    end
+    return answer;
+  endfunction
+
+  always_comb begin
+    for (int lane = 0; lane < 2; lane++) begin
+      orig_rsp[lane] = orig_pipe_valid[OrigLatency-1][lane] ?
+          orig_block(orig_pipe[OrigLatency-1][lane]) : '0;
+    end
+  end
+
+  // ===========================================================================
+  // Expected results
+  // ===========================================================================
+
+  typedef struct {
+    dy_rdo_req_t     request;
+    int              n;
+    dy_model_blk_t   scanned;
+    dy_model_blk_t   recon;
+    longint          sse;
+    int              bits;
+    longint          cost;
+    bit              cbf;
+    longint unsigned issued;
+    bit              recon_seen[64];
+    bit              coef_seen[64];
+    int              coef_beats;
+  } expect_t;
+
+  expect_t         pending       [$];
+  longint unsigned cycle;
+  longint unsigned last_progress;
+  int              checked;
+  int              lane_latency  [2] [$];  // small and large lanes
+
+  always_ff @(posedge clk) cycle <= cycle + 1;
+
+  function automatic bit same_tag(dy_rdo_req_t a, dy_tile_t tile, dy_plane_e plane,
+                                  dy_level_t level, dy_pos_t x4, dy_pos_t y4, logic cand,
+                                  dy_epoch_t epoch);
+    return a.tile == tile && a.plane == plane && a.level == level && a.x4 == x4 && a.y4 == y4
+        && a.rdo_cand == cand && a.epoch == epoch;
+  endfunction
+
+  function automatic int find(dy_tile_t tile, dy_plane_e plane, dy_level_t level, dy_pos_t x4,
+                              dy_pos_t y4, logic cand, dy_epoch_t epoch);
+    foreach (pending[i]) begin
+      if (same_tag(pending[i].request, tile, plane, level, x4, y4, cand, epoch)) return i;
+    end
+    return -1;
+  endfunction
+
+  function automatic void fail(string text);
+    errors++;
+    if (errors <= 20) $display("ERROR: %s", text);
+  endfunction
+
+  // Data beats: recon samples 16*beat to 16*beat+15 in raster order, levels
+  // at scan positions 16*beat to 16*beat+15
+  function automatic void take_data();
+    int index;
+    int position;
+    begin
+      last_progress = cycle;
+      index = find(data.tile, data.plane, data.level, data.x4, data.y4, data.rdo_cand, data.epoch);
+      if (index < 0) begin
+        fail($sformatf(
+             "data beat with no matching request (tile %0d plane %0d level %0d at %0d,%0d)",
+             data.tile,
+             data.plane,
+             data.level,
+             data.x4,
+             data.y4
+             ));
+      end else if (int'(data.beat) * 16 >= pending[index].n * pending[index].n) begin
+        fail($sformatf(
+             "data beat %0d beyond a %0dx%0d TU", data.beat, pending[index].n, pending[index].n));
+      end else begin
+        for (int i = 0; i < LaneSamples; i++) begin
+          position = 16 * int'(data.beat) + i;
+          if (data.is_coef) begin
+            if ($signed(data.data[i]) != pending[index].scanned[position]) begin
+              fail($sformatf(
+                   "%0dx%0d QP' %0d: level at scan position %0d is %0d, expected %0d",
+                   pending[index].n,
+                   pending[index].n,
+                   pending[index].request.qp_prime,
+                   position,
+                   int'($signed(
+                       data.data[i]
+                   )),
+                   pending[index].scanned[position]
+                   ));
+              break;
+            end
+          end else if (int'(data.data[i]) != pending[index].recon[position]) begin
+            fail($sformatf(
+                 "%0dx%0d QP' %0d: recon sample %0d is %0d, expected %0d",
+                 pending[index].n,
+                 pending[index].n,
+                 pending[index].request.qp_prime,
+                 position,
+                 data.data[i],
+                 pending[index].recon[position]
+                 ));
+            break;
+          end
+        end
+        if (data.is_coef) begin
+          pending[index].coef_seen[data.beat] = 1;
+          pending[index].coef_beats++;
+        end else begin
+          pending[index].recon_seen[data.beat] = 1;
+        end
+      end
+    end
+  endfunction
+
+
+  function automatic void take_rsp();
+    int      index;
+    expect_t entry;
+    int      beats;
+    begin
+      last_progress = cycle;
+      index = find(rsp.tile, rsp.plane, rsp.level, rsp.x4, rsp.y4, rsp.rdo_cand, rsp.epoch);
+      if (index < 0) begin
+        fail("response with no matching request");
+      end else begin
+        entry = pending[index];
+        pending.delete(index);
+        checked++;
+        beats = entry.n * entry.n / 16;
+        if (rsp.sse != dy_sse_t'(entry.sse) || rsp.bits != dy_bits_t'(entry.bits)
+            || rsp.cost != dy_cost_t'(entry.cost) || rsp.cbf != entry.cbf) begin
+          fail($sformatf(
+               {
+                 "%0dx%0d plane %0d QP' %0d mode %0d: SSE %0d bits %0d J %0d cbf %0d, ",
+                 "expected %0d %0d %0d %0d"
+               },
+               entry.n,
+               entry.n,
+               entry.request.plane,
+               entry.request.qp_prime,
+               entry.request.mode,
+               rsp.sse,
+               rsp.bits,
+               rsp.cost,
+               rsp.cbf,
+               entry.sse,
+               entry.bits,
+               entry.cost,
+               entry.cbf
+               ));
+        end
+        for (int b = 0; b < beats; b++) begin
+          if (!entry.recon_seen[b]) begin
+            fail($sformatf(
+                 "%0dx%0d: recon beat %0d missing before the response", entry.n, entry.n, b));
+            break;
+          end
+          if (entry.cbf && !entry.coef_seen[b]) begin
+            fail($sformatf(
+                 "%0dx%0d: coefficient beat %0d missing before the response", entry.n, entry.n, b));
+            break;
+          end
+        end
+        if (entry.coef_beats > beats) fail("more coefficient beats than the TU holds");
+        lane_latency[is_large(entry.request)?1 : 0].push_back(int'(cycle - entry.issued));
+      end
+    end
+  endfunction
+
+  // Beats before the response of the same cycle
+  always @(posedge clk) begin
+    if (rst_n && data_valid) take_data();
+    if (rst_n && rsp_valid) take_rsp();
+  end
+
+  function automatic bit is_large(dy_rdo_req_t request);
+    return request.plane == PlaneY ? request.level >= Level16 : request.level >= Level8;
+  endfunction
+
+  // ===========================================================================
+  // Stimulus
+  // ===========================================================================
+
+  dy_model_blk_t pred_block;
+
+  // Prediction into the buffer slot, 32 samples a beat in raster order. A
+  // 4x4 block is repeated in both halves of its beat, which holds two
+  // candidates of a 4x4 pass.
+  task automatic write_pred(dy_tile_t tile, dy_plane_e plane, dy_level_t level, int n,
+                            dy_cand_idx_t slot);
+    int beats;
+    beats = (n * n + PredSamples - 1) / PredSamples;
+    for (int b = 0; b < beats; b++) begin
+      pred_wr_valid <= 1'b1;
+      pred_wr.tile  <= tile;
+      pred_wr.plane <= plane;
+      pred_wr.level <= level;
+      pred_wr.cand  <= slot;
+      pred_wr.beat  <= 5'(b);
+      pred_wr.kind  <= plane != PlaneY ? PassChroma : n >= 16 ? PassRdo : PassRmd;
+      for (int i = 0; i < PredSamples; i++) begin
+        pred_wr.samples[i] <= SampleWidth'(pred_block[(b*PredSamples+i)%(n*n)]);
+      end
+      @(posedge clk);
+    end
+    pred_wr_valid <= 1'b0;
+  endtask
+
+  // Orig and pred of one TU, with amplitude chosen to reach every magnitude
+  // class, and saturated samples now and then
+  task automatic fill_block(dy_tile_t tile, dy_plane_e plane, int n, int x0, int y0, int amplitude,
+                            output dy_model_blk_t orig);
+    int top;
+    int base;
+    top  = (1 << BitDepth) - 1;
+    base = $urandom_range(top);
+    for (int i = 0; i < ModelMaxBlk; i++) begin
+      orig[i]       = 0;
+      pred_block[i] = 0;
+    end
+    for (int y = 0; y < n; y++) begin
+      for (int x = 0; x < n; x++) begin
+        if (amplitude < 0) begin
+          orig[y*n+x]       = ((x + y) % 2) ? top : 0;
+          pred_block[y*n+x] = ((x + y) % 2) ? 0 : top;
+        end else begin
+          orig[y*n+x] =
+              dy_model_lib::clip3(0, top, base + $urandom_range(2 * amplitude) - amplitude);
+          pred_block[y*n+x] =
+              dy_model_lib::clip3(0, top, base + $urandom_range(2 * amplitude) - amplitude);
+        end
+        if (plane == PlaneY) orig_luma[tile][(y0+y)*64+x0+x] = orig[y*n+x];
+        else orig_chroma[tile][plane==PlaneCb?0 : 1][(y0+y)*32+x0+x] = orig[y*n+x];
+      end
+    end
+  endtask
+
+  // A request must not reuse a buffer slot or original area still in use.
+  // The large-TU lane holds one prediction per slot for all tiles and
+  // planes, so a slot is taken per lane here.
+  function automatic bit conflicts(dy_tile_t tile, dy_plane_e plane, dy_level_t level, int n,
+                                   int x0, int y0, logic cand);
+    dy_rdo_req_t probe;
+    probe       = '0;
+    probe.plane = plane;
+    probe.level = level;
+    foreach (pending[i]) begin
+      if (is_large(
+              pending[i].request
+          ) == is_large(
+              probe
+          ) && pending[i].request.pred_slot == dy_cand_idx_t'(cand)) begin
+        return 1;
+      end
+      if (pending[i].request.tile == tile && pending[i].request.plane == plane
+          && 4 * int'(pending[i].request.x4) < x0 + n && x0 < 4 * int'(pending[i].request.x4) + pending[i].n
+          && 4 * int'(pending[i].request.y4) < y0 + n && y0 < 4 * int'(pending[i].request.y4) + pending[i].n) begin
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  // One request with its expected results. Returns after the request is
+  // accepted.
+  task automatic issue(dy_tile_t tile, dy_plane_e plane, int n, int qp_prime, int amplitude,
+                       logic cand, dy_epoch_t epoch, output longint unsigned accepted);
+    expect_t       entry;
+    dy_model_blk_t orig;
+    dy_level_t     level;
+    int            side;
+    int            x0;
+    int            y0;
+    int            mode;
+    int            nonzero;
+    int            tu_bits;
+    int            mode_bits;
+    int            lambda;
+
+    level = dy_level_t'(dy_model_lib::log2_size(n) - 2);
+    side  = plane == PlaneY ? 64 : 32;
+    x0    = n * $urandom_range(side / n - 1);
+    y0    = n * $urandom_range(side / n - 1);
+    mode  = $urandom_range(34);
+    mode_bits = $urandom_range(200);
+    lambda    = $urandom_range(1 << 20);
+    if (conflicts(tile, plane, level, n, x0, y0, cand)) drain();
+    fill_block(tile, plane, n, x0, y0, amplitude, orig);
+    write_pred(tile, plane, level, n, dy_cand_idx_t'(cand));
+
+    entry.request           = '0;
+    entry.request.tile      = tile;
+    entry.request.plane     = plane;
+    entry.request.level     = level;
+    entry.request.x4        = dy_pos_t'(x0 / 4);
+    entry.request.y4        = dy_pos_t'(y0 / 4);
+    entry.request.pred_slot = dy_cand_idx_t'(cand);
+    entry.request.rdo_cand  = cand;
+    entry.request.mode      = dy_mode_t'(mode);
+    entry.request.qp_prime  = dy_qp_prime_t'(qp_prime);
+    entry.request.lambda    = dy_lambda_t'(lambda);
+    entry.request.mode_bits = dy_bits_t'(mode_bits);
+    entry.request.epoch     = epoch;
+    entry.n                 = n;
+    dy_model_lib::code_block(n, plane == PlaneY && n == 4, BitDepth, qp_prime,
+                             dy_model_lib::scan_index(n, mode, plane == PlaneY), orig, pred_block,
+                             weights, entry.scanned, entry.recon, entry.sse, tu_bits, nonzero);
+    entry.bits = dy_model_lib::saturate_bits(longint'(tu_bits) + mode_bits);
+    entry.cost = dy_model_lib::rd_cost(entry.sse, lambda, entry.bits);
+    entry.cbf  = nonzero != 0;
+    foreach (entry.recon_seen[i]) begin
+      entry.recon_seen[i] = 0;
+      entry.coef_seen[i]  = 0;
+    end
+    entry.coef_beats = 0;
+
+    req_valid <= 1'b1;
+    req       <= entry.request;
+    do @(posedge clk); while (!req_ready);
+    accepted     = cycle;
+    entry.issued = cycle;
+    if (verbose) begin
+      $display("%0d: request tile %0d plane %0d %0dx%0d at (%0d,%0d) QP' %0d slot %0d epoch %0d",
+               cycle, tile, plane, n, n, x0, y0, qp_prime, cand, epoch);
+    end
+    pending.push_back(entry);
+    req_valid <= 1'b0;
+  endtask
+
+  task automatic drain();
+    longint unsigned start;
+    start = cycle;
+    last_progress = cycle;
+    while (pending.size() != 0 && cycle - last_progress < Watchdog) @(posedge clk);
+    if (pending.size() != 0) begin
+      fail($sformatf(
+           "watchdog: %0d requests without a response after %0d cycles", pending.size(), Watchdog));
+      pending.delete();
+    end
+  endtask
+
+  // ===========================================================================
+  // Tests
+  // ===========================================================================
+
+  // Every TU size over the QP range of the variant
+  task automatic sweep(bit serial);
+    int sizes[7][2] = '{
+        '{PlaneY, 4},
+        '{PlaneY, 8},
+        '{PlaneY, 16},
+        '{PlaneY, 32},
+        '{PlaneCb, 4},
+        '{PlaneCr, 8},
+        '{PlaneCb, 16}
+    };
+    longint unsigned accepted;
+    int amplitude;
+    for (int qp_prime = 0; qp_prime <= 51 + QpBdOffset; qp_prime++) begin
+      foreach (sizes[s]) begin
+        case ($urandom_range(
+            3
+        ))
+          0:       amplitude = -1;
+          1:       amplitude = 4 << (BitDepth - 8);
+          default: amplitude = $urandom_range(1 << BitDepth);
+        endcase
+        issue(dy_tile_t'($urandom_range(3)), dy_plane_e'(sizes[s][0]), sizes[s][1], qp_prime,
+              amplitude, 1'($urandom_range(1)), dy_epoch_t'($urandom_range(3)), accepted);
+        if (serial || pending.size() > 6) drain();
+      end
+    end
+    drain();
+  endtask
+
+  // A 4x4 behind a 32x32 returns within a few cycles of a 4x4 alone, and
+  // ahead of the 32x32
+  task automatic dr10();
+    longint unsigned accepted;
+    int alone;
+    int behind;
+    int large_latency;
+    for (int round = 0; round < 8; round++) begin
+      lane_latency[0].delete();
+      lane_latency[1].delete();
+      issue(dy_tile_t'(round % 4), PlaneY, 4, 30, 40, 1'b0, 2'd0, accepted);
+      drain();
+      alone = lane_latency[0][0];
+
+      lane_latency[0].delete();
+      issue(dy_tile_t'((round + 1) % 4), PlaneY, 32, 30, 200, 1'b0, 2'd1, accepted);
+      issue(dy_tile_t'(round % 4), PlaneY, 4, 30, 40, 1'b1, 2'd2, accepted);
+      drain();
+      behind = lane_latency[0].size() > 0 ? lane_latency[0][0] : -1;
+      large_latency = lane_latency[1].size() > 0 ? lane_latency[1][0] : -1;
+      $display("dr10: 4x4 alone %0d cycles, behind a 32x32 %0d cycles, 32x32 %0d cycles", alone,
+               behind, large_latency);
+      if (behind < 0 || behind > alone + Dr10Margin) begin
+        fail($sformatf("4x4 behind a 32x32 took %0d cycles, alone %0d", behind, alone));
+      end
+    end
+  endtask
+
+  initial begin
+    string test;
+    int    seed;
+    if (!$value$plusargs("TEST=%s", test)) test = "sweep";
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    verbose = $test$plusargs("VERBOSE");
+    errors = 0;
+    checked = 0;
+    cycle = 0;
+    rst_n = 1'b1;
+    req_valid = 1'b0;
+    req = '0;
+    pred_wr_valid = 1'b0;
+    pred_wr = '0;
+    weights = '{
+        zero: 12'd16,
+        nonzero: 12'd24,
+        last: 12'd16,
+        mag1: 12'd16,
+        mag2: 12'd40,
+        mag3: 12'd72,
+        mag4: 12'd160,
+        mpm0: 12'd16,
+        mpm12: 12'd40,
+        rem: 12'd88,
+        split: 12'd16,
+        part: 12'd24,
+        chroma_dm: 12'd8,
+        chroma_other: 12'd40
+    };
+    if (test == "sweep_heavy") weights = '{default: 12'hFFF};
+    #1 rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+
+    case (test)
+      "sweep", "sweep_heavy": sweep(1'b0);
+      "sweep_serial":         sweep(1'b1);
+      "dr10":                 dr10();
+      default:                fail({"unknown test ", test});
+    endcase
+
+    $display("%0d responses checked", checked);
+    if (checked == 0) fail("no response was checked");
+    $display("TEST %s %s: %0d errors", test, errors == 0 ? "PASSED" : "FAILED", errors);
+    if (errors != 0) $fatal(1, "test %s failed", test);
+    $finish;
+  end
+
+endmodule
