@@ -84,6 +84,9 @@ region (dy_region_info_t)  quadtree         packer             valid/ready
 region rd (dy_region_rd_t) packer           quadtree           fixed latency 1
 region free                packer           quadtree           pulse, tile and
                                                                buffer
+rows done                  packer           quadtree           level per tile, CTU
+                                                               rows accepted on
+                                                               both streams
 job done                   packer           regs               pulse
 =========================  ===============  =================  =====================
 

@@ -1,0 +1,557 @@
+// =============================================================================
+// dy_rdo_lane.sv : one in-order RDO lane with its buffers
+// =============================================================================
+
+module dy_rdo_lane
+  import dy_pkg::*;
+  import dy_rdo_pkg::*;
+#(
+    parameter  dy_cfg_t     Cfg       = DyCfg10bit,
+    parameter  bit          LargeLane = 1'b0,
+    localparam int unsigned MaxLog2n  = LargeLane ? 5 : 3,
+    localparam int unsigned DataDepth = LargeLane ? 64 : 16,
+    localparam int unsigned RspDepth  = 8,
+    localparam int unsigned FreeWidth = $clog2(DataDepth + 3)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input dy_weights_t weights_i,
+
+    input logic        pred_wr_valid_i,
+    input dy_pred_wr_t pred_wr_i,
+
+    input  logic        req_valid_i,
+    output logic        req_ready_o,
+    input  dy_rdo_job_t req_i,
+
+    output logic             orig_req_valid_o,
+    output dy_rdo_orig_req_t orig_req_o,
+    input  dy_rdo_orig_rsp_t orig_rsp_i,
+
+    output logic         data_valid_o,
+    input  logic         data_ready_i,
+    output dy_rdo_data_t data_o,
+    output logic         data_tu_end_o,
+
+    output logic        rsp_valid_o,
+    input  logic        rsp_ready_i,
+    output dy_rdo_rsp_t rsp_o
+);
+
+  localparam int unsigned BitDepth = Cfg.BitDepth;
+  localparam int unsigned NumRdoCand = Cfg.NumRdoCand;
+  localparam int unsigned MaxN = 1 << MaxLog2n;
+  localparam int unsigned MaxBlocks = MaxN / 4;
+  localparam int unsigned HalfDepth = MaxBlocks * MaxBlocks;
+  // Small TUs are short next to the pipeline depth, so the small lane keeps
+  // more TUs in flight than two halves would allow.
+  localparam int unsigned T1Slots = LargeLane ? 2 : 8;
+  localparam int unsigned T2Slots = LargeLane ? 2 : 8;
+  localparam int unsigned SideSlots = LargeLane ? 3 : 16;
+  localparam int unsigned T1SlotWidth = $clog2(T1Slots);
+  localparam int unsigned T2SlotWidth = $clog2(T2Slots);
+  localparam int unsigned SideSlotWidth = $clog2(SideSlots + 1);
+  localparam int unsigned T1Depth = T1Slots * HalfDepth;
+  localparam int unsigned T1AddrWidth = $clog2(T1Depth);
+  localparam int unsigned BufDepth = T2Slots * HalfDepth;
+  localparam int unsigned BufAddrWidth = $clog2(BufDepth);
+  localparam int unsigned SideDepth = SideSlots * HalfDepth;
+  localparam int unsigned SideAddrWidth = $clog2(SideDepth);
+  localparam int unsigned SideWordWidth = 2 * LaneSamples * BitDepth;
+  localparam int unsigned PredWordWidth = PredSamples * BitDepth;
+  localparam int unsigned BlockWidth = BlkSize * CoefWidth;
+
+  // ===========================================================================
+  // Prediction buffer map
+  // ===========================================================================
+
+  // Small lane: luma 4x4 and 8x8 list entries, chroma 4x4 candidates.
+  // Large lane: luma 16x16 and 32x32 RDO slots, chroma 8x8 and 16x16 candidates.
+  localparam int unsigned SmallL0Base = 0;
+  localparam int unsigned SmallL1Base = NumTiles * 8;
+  localparam int unsigned SmallChBase = SmallL1Base + NumTiles * 8 * 2;
+  localparam int unsigned SmallDepth = SmallChBase + NumTiles * 4;
+  localparam int unsigned LargeL2Base = 0;
+  localparam int unsigned LargeL3Base = NumTiles * NumRdoCand * 8;
+  localparam int unsigned LargeChBase = LargeL3Base + NumTiles * NumRdoCand * 32;
+  localparam int unsigned LargeDepth = LargeChBase + NumTiles * 4 * 8;
+  localparam int unsigned PredDepth = LargeLane ? LargeDepth : SmallDepth;
+  localparam int unsigned PredAddrWidth = $clog2(PredDepth);
+
+  typedef logic [PredAddrWidth-1:0] pred_addr_t;
+
+  function automatic logic pred_slot_base(input dy_pass_kind_e kind, input dy_level_t level,
+                                          input dy_plane_e plane, input dy_tile_t tile,
+                                          input dy_cand_idx_t cand, output pred_addr_t base);
+    int chroma_slot;
+    chroma_slot = int'(tile) * 4 + ((plane == PlaneCr) ? 2 : 0) + int'(cand[0]);
+    base        = '0;
+    if (!LargeLane) begin
+      if (kind == PassRmd && level == Level4) begin
+        base = pred_addr_t'(SmallL0Base + int'(tile) * 8 + int'(cand));
+        return 1'b1;
+      end
+      if (kind == PassRmd && level == Level8) begin
+        base = pred_addr_t'(SmallL1Base + (int'(tile) * 8 + int'(cand)) * 2);
+        return 1'b1;
+      end
+      if (kind == PassChroma && level == Level4) begin
+        base = pred_addr_t'(SmallChBase + chroma_slot);
+        return 1'b1;
+      end
+    end else begin
+      if (kind == PassRdo && level == Level16) begin
+        base = pred_addr_t'(LargeL2Base + (int'(tile) * NumRdoCand + int'(cand)) * 8);
+        return 1'b1;
+      end
+      if (kind == PassRdo && level == Level32) begin
+        base = pred_addr_t'(LargeL3Base + (int'(tile) * NumRdoCand + int'(cand)) * 32);
+        return 1'b1;
+      end
+      if (kind == PassChroma && (level == Level8 || level == Level16)) begin
+        base = pred_addr_t'(LargeChBase + chroma_slot * 8);
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // ===========================================================================
+  // Prediction buffer
+  // ===========================================================================
+
+  pred_addr_t                     pred_wr_base;
+  logic                           pred_wr_hit;
+  logic       [PredWordWidth-1:0] pred_wdata;
+  logic                           pred_re;
+  pred_addr_t                     pred_raddr;
+  logic       [PredWordWidth-1:0] pred_rdata;
+
+  always_comb begin
+    pred_wr_hit = pred_slot_base(pred_wr_i.kind, pred_wr_i.level, pred_wr_i.plane, pred_wr_i.tile,
+                                 pred_wr_i.cand, pred_wr_base);
+    for (int idx = 0; idx < PredSamples; idx++) begin
+      pred_wdata[idx*BitDepth+:BitDepth] = pred_wr_i.samples[idx][BitDepth-1:0];
+    end
+  end
+
+  dy_ram_1r1w #(
+      .Depth(PredDepth),
+      .Width(PredWordWidth)
+  ) u_pred_ram (
+      .clk_i  (clk_i),
+      .we_i   (pred_wr_valid_i && pred_wr_hit),
+      .waddr_i(pred_wr_base + pred_addr_t'(pred_wr_i.beat)),
+      .wdata_i(pred_wdata),
+      .re_i   (pred_re),
+      .raddr_i(pred_raddr),
+      .rdata_o(pred_rdata)
+  );
+
+  // ===========================================================================
+  // Request queue and buffer ownership
+  // ===========================================================================
+
+  logic              job_valid;
+  dy_rdo_job_t       job_head;
+  logic        [1:0] req_count;
+  logic              load_start;
+  logic              load_ready;
+  pred_addr_t        load_base;
+  logic              load_base_hit;
+
+  dy_fifo #(
+      .data_t(dy_rdo_job_t),
+      .Depth (2)
+  ) u_req_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (req_valid_i),
+      .in_ready_o (req_ready_o),
+      .in_data_i  (req_i),
+      .out_valid_o(job_valid),
+      .out_ready_i(load_start),
+      .out_data_o (job_head),
+      .count_o    (req_count)
+  );
+
+  dy_pass_kind_e head_kind;
+
+  assign head_kind = (job_head.req.plane != PlaneY) ? PassChroma :
+                     (job_head.req.level <= Level8) ? PassRmd : PassRdo;
+
+  always_comb begin
+    load_base_hit = pred_slot_base(
+      head_kind,
+      job_head.req.level,
+      job_head.req.plane,
+      job_head.req.tile,
+      job_head.req.pred_slot,
+      load_base
+    );
+  end
+
+  logic         [      T1Slots-1:0] t1_busy_q;
+  logic         [      T1Slots-1:0] t1_full_q;
+  logic         [  T1SlotWidth-1:0] t1_wr_q;
+  logic         [  T1SlotWidth-1:0] t1_rd_q;
+  logic         [      T2Slots-1:0] t2_busy_q;
+  logic         [      T2Slots-1:0] t2_full_q;
+  logic         [      T2Slots-1:0] rate_ok_q;
+  logic         [  T2SlotWidth-1:0] t2_wr_q;
+  logic         [  T2SlotWidth-1:0] t2_rd_q;
+  logic         [              3:0] side_wr_q;
+  logic         [SideSlotWidth-1:0] side_count_q;
+  dy_rdo_job_t                      job1_q         [T1Slots];
+  dy_rdo_job_t                      job2_q         [T2Slots];
+  dy_rdo_rate_t                     rate_q         [T2Slots];
+  dy_rdo_job_t                      load_job;
+
+  logic                             col_start;
+  logic                             col_ready;
+  logic                             out_start;
+  logic                             out_ready;
+  logic                             t1_done;
+  logic         [  T1SlotWidth-1:0] t1_done_half;
+  logic                             t1_free;
+  logic         [  T1SlotWidth-1:0] t1_free_half;
+  logic                             t2_done;
+  logic         [  T2SlotWidth-1:0] t2_done_half;
+  logic                             rate_valid;
+  logic         [  T2SlotWidth-1:0] rate_half;
+  dy_rdo_rate_t                     rate;
+  logic                             side_free;
+  logic                             half_free;
+  logic         [  T2SlotWidth-1:0] half_free_half;
+
+  assign load_start = job_valid && load_ready && !t1_busy_q[t1_wr_q] &&
+                      (side_count_q < SideSlotWidth'(SideSlots));
+  assign col_start = col_ready && t1_full_q[t1_rd_q] && !t2_busy_q[t2_wr_q];
+  assign out_start = out_ready && t2_full_q[t2_rd_q];
+
+  always_comb begin
+    load_job           = job_head;
+    load_job.side_slot = side_wr_q;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      t1_busy_q    <= '0;
+      t1_full_q    <= '0;
+      t1_wr_q      <= '0;
+      t1_rd_q      <= '0;
+      t2_busy_q    <= '0;
+      t2_full_q    <= '0;
+      rate_ok_q    <= '0;
+      t2_wr_q      <= '0;
+      t2_rd_q      <= '0;
+      side_wr_q    <= '0;
+      side_count_q <= '0;
+    end else begin
+      if (load_start) begin
+        t1_busy_q[t1_wr_q] <= 1'b1;
+        t1_wr_q            <= t1_wr_q + 1'b1;
+        side_wr_q          <= (side_wr_q == 4'(SideSlots - 1)) ? '0 : side_wr_q + 1'b1;
+      end
+      if (t1_done) begin
+        t1_full_q[t1_done_half] <= 1'b1;
+      end
+      if (col_start) begin
+        t1_full_q[t1_rd_q] <= 1'b0;
+        t1_rd_q            <= t1_rd_q + 1'b1;
+        t2_busy_q[t2_wr_q] <= 1'b1;
+        t2_wr_q            <= t2_wr_q + 1'b1;
+      end
+      if (t1_free) begin
+        t1_busy_q[t1_free_half] <= 1'b0;
+      end
+      if (rate_valid) begin
+        rate_ok_q[rate_half] <= 1'b1;
+      end
+      if (t2_done) begin
+        t2_full_q[t2_done_half] <= 1'b1;
+      end
+      if (out_start) begin
+        t2_full_q[t2_rd_q] <= 1'b0;
+        rate_ok_q[t2_rd_q] <= 1'b0;
+        t2_rd_q            <= t2_rd_q + 1'b1;
+      end
+      if (half_free) begin
+        t2_busy_q[half_free_half] <= 1'b0;
+      end
+      side_count_q <= side_count_q + SideSlotWidth'(load_start) - SideSlotWidth'(side_free);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (load_start) begin
+      job1_q[t1_wr_q] <= load_job;
+    end
+    if (col_start) begin
+      job2_q[t2_wr_q] <= job1_q[t1_rd_q];
+    end
+    if (rate_valid) begin
+      rate_q[rate_half] <= rate;
+    end
+  end
+
+  // ===========================================================================
+  // Lane buffers
+  // ===========================================================================
+
+  logic                     t1_we;
+  logic [  T1AddrWidth-1:0] t1_waddr;
+  logic [   BlockWidth-1:0] t1_wdata;
+  logic                     t1_re;
+  logic [  T1AddrWidth-1:0] t1_raddr;
+  logic [   BlockWidth-1:0] t1_rdata;
+  logic                     t2_we;
+  logic [ BufAddrWidth-1:0] t2_waddr;
+  logic [   BlockWidth-1:0] t2_wdata;
+  logic                     t2_re;
+  logic [ BufAddrWidth-1:0] t2_raddr;
+  logic [   BlockWidth-1:0] t2_rdata;
+  logic                     coef_we;
+  logic [ BufAddrWidth-1:0] coef_waddr;
+  logic [   BlockWidth-1:0] coef_wdata;
+  logic                     coef_re;
+  logic [ BufAddrWidth-1:0] coef_raddr;
+  logic [   BlockWidth-1:0] coef_rdata;
+  logic                     side_we;
+  logic [SideAddrWidth-1:0] side_waddr;
+  logic [SideWordWidth-1:0] side_wdata;
+  logic                     side_re;
+  logic [SideAddrWidth-1:0] side_raddr;
+  logic [SideWordWidth-1:0] side_rdata;
+
+  dy_ram_1r1w #(
+      .Depth(T1Depth),
+      .Width(BlockWidth)
+  ) u_t1_ram (
+      .clk_i  (clk_i),
+      .we_i   (t1_we),
+      .waddr_i(t1_waddr),
+      .wdata_i(t1_wdata),
+      .re_i   (t1_re),
+      .raddr_i(t1_raddr),
+      .rdata_o(t1_rdata)
+  );
+
+  dy_ram_1r1w #(
+      .Depth(BufDepth),
+      .Width(BlockWidth)
+  ) u_t2_ram (
+      .clk_i  (clk_i),
+      .we_i   (t2_we),
+      .waddr_i(t2_waddr),
+      .wdata_i(t2_wdata),
+      .re_i   (t2_re),
+      .raddr_i(t2_raddr),
+      .rdata_o(t2_rdata)
+  );
+
+  dy_ram_1r1w #(
+      .Depth(BufDepth),
+      .Width(BlockWidth)
+  ) u_coef_ram (
+      .clk_i  (clk_i),
+      .we_i   (coef_we),
+      .waddr_i(coef_waddr),
+      .wdata_i(coef_wdata),
+      .re_i   (coef_re),
+      .raddr_i(coef_raddr),
+      .rdata_o(coef_rdata)
+  );
+
+  dy_ram_1r1w #(
+      .Depth(SideDepth),
+      .Width(SideWordWidth)
+  ) u_side_ram (
+      .clk_i  (clk_i),
+      .we_i   (side_we),
+      .waddr_i(side_waddr),
+      .wdata_i(side_wdata),
+      .re_i   (side_re),
+      .raddr_i(side_raddr),
+      .rdata_o(side_rdata)
+  );
+
+  // ===========================================================================
+  // Stages
+  // ===========================================================================
+
+  dy_rdo_load #(
+      .Cfg      (Cfg),
+      .MaxLog2n (MaxLog2n),
+      .PredDepth(PredDepth),
+      .SideDepth(SideDepth),
+      .T1Slots  (T1Slots)
+  ) u_load (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .start_i         (load_start),
+      .ready_o         (load_ready),
+      .job_i           (load_job),
+      .slot_i          (t1_wr_q),
+      .pred_base_i     (load_base),
+      .pred_re_o       (pred_re),
+      .pred_raddr_o    (pred_raddr),
+      .pred_rdata_i    (pred_rdata),
+      .orig_req_valid_o(orig_req_valid_o),
+      .orig_req_o      (orig_req_o),
+      .orig_rsp_i      (orig_rsp_i),
+      .t1_we_o         (t1_we),
+      .t1_waddr_o      (t1_waddr),
+      .t1_wdata_o      (t1_wdata),
+      .t1_done_o       (t1_done),
+      .t1_done_slot_o  (t1_done_half),
+      .side_we_o       (side_we),
+      .side_waddr_o    (side_waddr),
+      .side_wdata_o    (side_wdata)
+  );
+
+  dy_rdo_col #(
+      .Cfg     (Cfg),
+      .MaxLog2n(MaxLog2n),
+      .T1Slots (T1Slots),
+      .T2Slots (T2Slots)
+  ) u_col (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .weights_i     (weights_i),
+      .start_i       (col_start),
+      .ready_o       (col_ready),
+      .job_i         (job1_q[t1_rd_q]),
+      .t1_half_i     (t1_rd_q),
+      .t2_half_i     (t2_wr_q),
+      .t1_re_o       (t1_re),
+      .t1_raddr_o    (t1_raddr),
+      .t1_rdata_i    (t1_rdata),
+      .t1_free_o     (t1_free),
+      .t1_free_half_o(t1_free_half),
+      .coef_we_o     (coef_we),
+      .coef_waddr_o  (coef_waddr),
+      .coef_wdata_o  (coef_wdata),
+      .t2_we_o       (t2_we),
+      .t2_waddr_o    (t2_waddr),
+      .t2_wdata_o    (t2_wdata),
+      .t2_done_o     (t2_done),
+      .t2_done_half_o(t2_done_half),
+      .rate_valid_o  (rate_valid),
+      .rate_half_o   (rate_half),
+      .rate_o        (rate)
+  );
+
+  // ===========================================================================
+  // Output queues
+  // ===========================================================================
+
+  typedef struct packed {
+    dy_rdo_data_t data;
+    logic         tu_end;
+  } lane_beat_t;
+
+  logic                        beat_push;
+  lane_beat_t                  beat_in;
+  lane_beat_t                  beat_out;
+  logic        [FreeWidth-1:0] data_count;
+  logic        [FreeWidth-1:0] data_free;
+  logic                        rsp_push;
+  dy_rdo_rsp_t                 rsp_in;
+  logic        [          3:0] rsp_count;
+  logic        [FreeWidth-1:0] rsp_free;
+  logic                        rsp_in_ready;
+
+  assign data_free = (data_count >= FreeWidth'(DataDepth)) ? '0 : FreeWidth'(DataDepth) - data_count;
+  assign rsp_free = FreeWidth'(RspDepth) - FreeWidth'(rsp_count);
+
+  dy_rdo_out #(
+      .Cfg      (Cfg),
+      .MaxLog2n (MaxLog2n),
+      .SideDepth(SideDepth),
+      .T2Slots  (T2Slots),
+      .FreeWidth(FreeWidth)
+  ) u_out (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .start_i         (out_start),
+      .ready_o         (out_ready),
+      .job_i           (job2_q[t2_rd_q]),
+      .rate_i          (rate_q[t2_rd_q]),
+      .half_i          (t2_rd_q),
+      .t2_re_o         (t2_re),
+      .t2_raddr_o      (t2_raddr),
+      .t2_rdata_i      (t2_rdata),
+      .side_re_o       (side_re),
+      .side_raddr_o    (side_raddr),
+      .side_rdata_i    (side_rdata),
+      .side_free_o     (side_free),
+      .coef_re_o       (coef_re),
+      .coef_raddr_o    (coef_raddr),
+      .coef_rdata_i    (coef_rdata),
+      .half_free_o     (half_free),
+      .half_free_half_o(half_free_half),
+      .data_free_i     (data_free),
+      .data_valid_o    (beat_push),
+      .data_o          (beat_in.data),
+      .data_tu_end_o   (beat_in.tu_end),
+      .rsp_free_i      (rsp_free),
+      .rsp_valid_o     (rsp_push),
+      .rsp_o           (rsp_in)
+  );
+
+  dy_rdo_beat_fifo #(
+      .data_t(lane_beat_t),
+      .Depth (DataDepth)
+  ) u_data_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (beat_push),
+      .in_data_i  (beat_in),
+      .out_valid_o(data_valid_o),
+      .out_ready_i(data_ready_i),
+      .out_data_o (beat_out),
+      .count_o    (data_count)
+  );
+
+  assign data_o        = beat_out.data;
+  assign data_tu_end_o = beat_out.tu_end;
+
+  dy_fifo #(
+      .data_t(dy_rdo_rsp_t),
+      .Depth (RspDepth)
+  ) u_rsp_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (rsp_push),
+      .in_ready_o (rsp_in_ready),
+      .in_data_i  (rsp_in),
+      .out_valid_o(rsp_valid_o),
+      .out_ready_i(rsp_ready_i),
+      .out_data_o (rsp_o),
+      .count_o    (rsp_count)
+  );
+
+`ifndef SYNTHESIS
+  a_beat_fifo_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) beat_push |-> data_free != '0);
+  a_rsp_fifo_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_push |-> rsp_in_ready);
+  a_pred_slot_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) job_valid |-> load_base_hit);
+  a_rate_before_t2 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                                       t2_done |-> rate_ok_q[t2_done_half] ||
+                                       (rate_valid && rate_half == t2_done_half));
+  a_side_no_under :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) side_free |-> side_count_q != '0);
+  a_req_fifo_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_count <= 2'd2);
+  a_t1_done_owned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) t1_done |-> t1_busy_q[t1_done_half]);
+  a_half_free_owned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) half_free |-> t2_busy_q[half_free_half]);
+`endif
+
+endmodule

@@ -1,0 +1,573 @@
+// =============================================================================
+// dy_rdo_out.sv : inverse row transform, recon, SSE and beats
+// =============================================================================
+
+module dy_rdo_out
+  import dy_pkg::*;
+  import dy_rdo_pkg::*;
+#(
+    parameter  dy_cfg_t     Cfg           = DyCfg10bit,
+    parameter  int unsigned MaxLog2n      = 5,
+    parameter  int unsigned SideDepth     = 64,
+    parameter  int unsigned T2Slots       = 2,
+    parameter  int unsigned FreeWidth     = 5,
+    localparam int unsigned BitDepth      = Cfg.BitDepth,
+    localparam int unsigned MaxN          = 1 << MaxLog2n,
+    localparam int unsigned MaxBlocks     = MaxN / 4,
+    localparam int unsigned HalfDepth     = MaxBlocks * MaxBlocks,
+    localparam int unsigned SlotWidth     = $clog2(T2Slots),
+    localparam int unsigned BufAddrWidth  = $clog2(T2Slots * HalfDepth),
+    localparam int unsigned SideAddrWidth = $clog2(SideDepth),
+    localparam int unsigned SideWordWidth = 2 * LaneSamples * BitDepth
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic                         start_i,
+    output logic                         ready_o,
+    input  dy_rdo_job_t                  job_i,
+    input  dy_rdo_rate_t                 rate_i,
+    input  logic         [SlotWidth-1:0] half_i,
+
+    output logic                                   t2_re_o,
+    output logic [BufAddrWidth-1:0]                t2_raddr_o,
+    input  logic [     BlkSize-1:0][CoefWidth-1:0] t2_rdata_i,
+
+    output logic                     side_re_o,
+    output logic [SideAddrWidth-1:0] side_raddr_o,
+    input  logic [SideWordWidth-1:0] side_rdata_i,
+    output logic                     side_free_o,
+
+    output logic                                   coef_re_o,
+    output logic [BufAddrWidth-1:0]                coef_raddr_o,
+    input  logic [     BlkSize-1:0][CoefWidth-1:0] coef_rdata_i,
+    output logic                                   half_free_o,
+    output logic [   SlotWidth-1:0]                half_free_half_o,
+
+    input  logic         [FreeWidth-1:0] data_free_i,
+    output logic                         data_valid_o,
+    output dy_rdo_data_t                 data_o,
+    output logic                         data_tu_end_o,
+
+    input  logic        [FreeWidth-1:0] rsp_free_i,
+    output logic                        rsp_valid_o,
+    output dy_rdo_rsp_t                 rsp_o
+);
+
+  localparam int unsigned IndexWidth = (MaxBlocks > 1) ? $clog2(MaxBlocks) : 1;
+  localparam int unsigned BeatWidth = 6;
+  localparam int unsigned XformLatency = xform_latency(MaxLog2n);
+  localparam int unsigned DelayOut = MaxBlocks + XformLatency;
+  localparam int unsigned PushDelay = DelayOut + 2;
+  localparam int unsigned SlotStages = PushDelay + 5;
+  localparam int unsigned NumEntries = 8;
+  localparam int unsigned EntryWidth = $clog2(NumEntries);
+  localparam int unsigned ReconWidth = 18;
+  localparam int unsigned SquareWidth = 2 * BitDepth + 2;
+
+  typedef logic [IndexWidth-1:0] index_t;
+  typedef logic [BeatWidth-1:0] beat_t;
+  typedef logic [BlkSize-1:0][CoefWidth-1:0] block_t;
+
+  typedef struct packed {
+    logic                  valid;
+    logic                  is_coef;
+    beat_t                 beat;
+    logic [EntryWidth-1:0] entry;
+    logic                  first;       // first recon beat of the TU
+    logic                  recon_last;
+    logic                  tu_end;
+  } slot_t;
+
+  typedef struct packed {
+    logic [EntryWidth-1:0] entry;
+    dy_log2n_t log2n;
+  } row_meta_t;
+
+  // ===========================================================================
+  // TU entries
+  // ===========================================================================
+
+  dy_rdo_job_t                   entry_job_q       [NumEntries];
+  dy_rdo_rate_t                  entry_rate_q      [NumEntries];
+  logic         [ SlotWidth-1:0] entry_half_q      [NumEntries];
+  logic         [EntryWidth-1:0] entry_wr_q;
+  logic         [  EntryWidth:0] pending_q;
+  logic                          rsp_push;
+  logic         [NumEntries-1:0] entry_live_q;
+  logic         [NumEntries-1:0] entry_rsp_done_q;
+  logic         [NumEntries-1:0] entry_data_done_q;
+  logic         [EntryWidth-1:0] rsp_entry;
+  logic                          data_end;
+  logic         [EntryWidth-1:0] data_entry;
+
+  // ===========================================================================
+  // Slot sequencer
+  // ===========================================================================
+
+  logic                          busy_q;
+  logic                          coef_phase_q;
+  index_t                        strip_q;
+  index_t                        block_q;
+  beat_t                         beat_q;
+  logic         [EntryWidth-1:0] entry_q;
+  dy_log2n_t                     log2n_q;
+  index_t                        block_last;
+  beat_t                         beat_last;
+  logic         [   FreeWidth:0] inflight_q;
+  logic                          strip_room;
+  logic                          beat_room;
+  logic                          issue;
+  logic                          issue_recon;
+  logic                          issue_coef;
+  logic                          seq_last;
+  slot_t                         slot_in;
+  slot_t                         slot_q            [SlotStages];
+
+  assign block_last  = index_t'((1 << (log2n_q - 2)) - 1);
+  assign beat_last   = beat_t'((1 << (2 * (log2n_q - 2))) - 1);
+  assign strip_room  = ({1'b0, data_free_i} >= inflight_q + (FreeWidth + 1)'(block_last) + 1'b1);
+  assign beat_room   = ({1'b0, data_free_i} > inflight_q);
+
+  // Recon strips go out whole, so the row transform never waits
+  assign issue_recon = busy_q && !coef_phase_q && (block_q != '0 || strip_room);
+  assign issue_coef  = busy_q && coef_phase_q && beat_room;
+  assign issue       = issue_recon || issue_coef;
+  assign seq_last    = issue_coef && beat_q == beat_last;
+  // A smaller TU right after a larger one would load the transform before it
+  // has drained its previous strip, so it waits out the difference.
+  logic [IndexWidth+1:0] gap_needed;
+  logic [IndexWidth+1:0] idle_q;
+  logic                  gap_ok;
+
+  always_comb begin
+    int previous;
+    int next;
+    previous   = 1 << (log2n_q - 2);
+    next       = 1 << (job_i.log2n - 2);
+    gap_needed = (previous > next) ? (IndexWidth + 2)'(previous - next) : '0;
+    gap_ok     = issue_recon ? (gap_needed == '0) : (int'(idle_q) + 1 >= int'(gap_needed));
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      idle_q <= '1;
+    end else if (issue_recon) begin
+      idle_q <= '0;
+    end else if (idle_q != '1) begin
+      idle_q <= idle_q + 1'b1;
+    end
+  end
+
+  assign ready_o     = (!busy_q || seq_last) && gap_ok && !entry_live_q[entry_wr_q] &&
+                       ({1'b0, rsp_free_i} > (FreeWidth + 1)'(pending_q));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q       <= 1'b0;
+      coef_phase_q <= 1'b0;
+      strip_q      <= '0;
+      block_q      <= '0;
+      beat_q       <= '0;
+      entry_q      <= '0;
+    end else if (start_i) begin
+      busy_q       <= 1'b1;
+      coef_phase_q <= 1'b0;
+      strip_q      <= '0;
+      block_q      <= '0;
+      beat_q       <= '0;
+      entry_q      <= entry_wr_q;
+    end else if (issue_recon) begin
+      block_q <= (block_q == block_last) ? '0 : block_q + 1'b1;
+      if (block_q == block_last) begin
+        strip_q      <= strip_q + 1'b1;
+        coef_phase_q <= (strip_q == block_last);
+      end
+    end else if (issue_coef) begin
+      beat_q <= beat_q + 1'b1;
+      busy_q <= !seq_last;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (start_i) begin
+      log2n_q <= job_i.log2n;
+    end
+  end
+
+  // An entry stays live until both its response and its last beat are out,
+  // whichever comes later, because both read the entry's tags.
+  logic [NumEntries-1:0] rsp_done;
+  logic [NumEntries-1:0] data_done;
+
+  always_comb begin
+    for (int idx = 0; idx < NumEntries; idx++) begin
+      rsp_done[idx]  = entry_rsp_done_q[idx] || (rsp_push && rsp_entry == EntryWidth'(idx));
+      data_done[idx] = entry_data_done_q[idx] || (data_end && data_entry == EntryWidth'(idx));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_wr_q        <= '0;
+      pending_q         <= '0;
+      entry_live_q      <= '0;
+      entry_rsp_done_q  <= '0;
+      entry_data_done_q <= '0;
+    end else begin
+      if (start_i) begin
+        entry_wr_q <= entry_wr_q + 1'b1;
+      end
+      pending_q <= pending_q + (EntryWidth + 1)'(start_i) - (EntryWidth + 1)'(rsp_push);
+      for (int idx = 0; idx < NumEntries; idx++) begin
+        if (start_i && entry_wr_q == EntryWidth'(idx)) begin
+          entry_live_q[idx]      <= 1'b1;
+          entry_rsp_done_q[idx]  <= 1'b0;
+          entry_data_done_q[idx] <= 1'b0;
+        end else if (rsp_done[idx] && data_done[idx]) begin
+          entry_live_q[idx]      <= 1'b0;
+          entry_rsp_done_q[idx]  <= 1'b0;
+          entry_data_done_q[idx] <= 1'b0;
+        end else begin
+          entry_rsp_done_q[idx]  <= rsp_done[idx];
+          entry_data_done_q[idx] <= data_done[idx];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (start_i) begin
+      entry_job_q[entry_wr_q]  <= job_i;
+      entry_rate_q[entry_wr_q] <= rate_i;
+      entry_half_q[entry_wr_q] <= half_i;
+    end
+  end
+
+  logic [SlotWidth-1:0] entry_half;
+
+  assign entry_half = entry_half_q[entry_q];
+  assign t2_re_o = issue_recon;
+  assign t2_raddr_o = BufAddrWidth'(int'(entry_half) * HalfDepth + int'(strip_q) * MaxBlocks +
+                                 int'(block_q));
+
+  assign slot_in = '{
+          valid: issue,
+          is_coef: issue_coef,
+          beat: issue_coef ? beat_q : beat_t'((int'(strip_q) << (log2n_q - 2)) + int'(block_q)),
+          entry: entry_q,
+          first: issue_recon && strip_q == '0 && block_q == '0,
+          recon_last: issue_recon && strip_q == block_last && block_q == block_last,
+          tu_end: seq_last
+      };
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int stage = 0; stage < SlotStages; stage++) begin
+        slot_q[stage] <= '0;
+      end
+      inflight_q <= '0;
+    end else begin
+      slot_q[0] <= slot_in;
+      for (int stage = 1; stage < SlotStages; stage++) begin
+        slot_q[stage] <= slot_q[stage-1];
+      end
+      inflight_q <= inflight_q + (FreeWidth + 1)'(issue) -
+                    (FreeWidth + 1)'(slot_q[PushDelay-1].valid);
+    end
+  end
+
+  // ===========================================================================
+  // Inverse row transform
+  // ===========================================================================
+
+  logic                                                      t2_valid_q;
+  index_t                                                    t2_index_q;
+  logic                                                      t2_last_q;
+  logic      [EntryWidth-1:0]                                t2_entry_q;
+  logic      [ StripRows-1:0][      MaxN-1:0][CoefWidth-1:0] row_strip;
+  logic                                                      row_valid;
+  logic      [   BlkSize-1:0][ReconWidth-1:0]                row_data;
+  // Beat order follows the slot schedule, so index, last and entry go unread
+  /* verilator lint_off UNUSEDSIGNAL */
+  index_t                                                    row_index;
+  logic                                                      row_last;
+  row_meta_t                                                 row_meta;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      t2_valid_q <= 1'b0;
+    end else begin
+      t2_valid_q <= issue_recon;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    t2_index_q <= block_q;
+    t2_last_q  <= (block_q == block_last);
+    t2_entry_q <= entry_q;
+  end
+
+  dy_rdo_gather #(
+      .MaxLog2n (MaxLog2n),
+      .Transpose(1'b0)
+  ) u_gather (
+      .clk_i  (clk_i),
+      .valid_i(t2_valid_q),
+      .index_i(t2_index_q),
+      .block_i(t2_rdata_i),
+      .strip_o(row_strip)
+  );
+
+  dy_rdo_xform #(
+      .MaxLog2n (MaxLog2n),
+      .Inverse  (1'b1),
+      .RasterOut(1'b1),
+      .OutWidth (ReconWidth),
+      .meta_t   (row_meta_t)
+  ) u_row (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .load_i (t2_valid_q && t2_last_q),
+      .strip_i(row_strip),
+      .log2n_i(entry_job_q[t2_entry_q].log2n),
+      .dst_i  (entry_job_q[t2_entry_q].dst),
+      .shift_i(dy_shift_t'(20 - BitDepth)),
+      .clip_i (1'b0),
+      .meta_i ('{entry: t2_entry_q, log2n: entry_job_q[t2_entry_q].log2n}),
+      .valid_o(row_valid),
+      .index_o(row_index),
+      .last_o (row_last),
+      .data_o (row_data),
+      .meta_o (row_meta)
+  );
+
+  // Smaller TUs wait out the difference so every beat lands PushDelay after its slot
+  logic [  BlkSize-1:0][ReconWidth-1:0] delay_data_q  [MaxBlocks];
+  logic [MaxBlocks-1:0]                 delay_valid_q;
+  logic [  BlkSize-1:0][ReconWidth-1:0] residual;
+  int                                   row_delay;
+
+  assign row_delay = MaxBlocks - (1 << (row_meta.log2n - 2));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      delay_valid_q <= '0;
+    end else begin
+      for (int stage = 0; stage < MaxBlocks; stage++) begin
+        if (row_valid && row_delay == stage + 1) begin
+          delay_valid_q[stage] <= 1'b1;
+        end else begin
+          delay_valid_q[stage] <= (stage + 1 < MaxBlocks) ? delay_valid_q[(stage+1)%MaxBlocks] :
+                                                            1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int stage = 0; stage < MaxBlocks; stage++) begin
+      if (row_valid && row_delay == stage + 1) begin
+        delay_data_q[stage] <= row_data;
+      end else if (stage + 1 < MaxBlocks) begin
+        delay_data_q[stage] <= delay_data_q[(stage+1)%MaxBlocks];
+      end
+    end
+  end
+
+  assign residual = (row_valid && row_delay == 0) ? row_data : delay_data_q[0];
+
+  // ===========================================================================
+  // Side read and coefficient read
+  // ===========================================================================
+
+  // Each slot tap reads only the fields its stage needs
+  /* verilator lint_off UNUSEDSIGNAL */
+  slot_t side_slot;
+  slot_t coef_slot;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign side_slot = slot_q[DelayOut-2];
+  assign side_re_o = side_slot.valid && !side_slot.is_coef;
+  assign side_raddr_o = SideAddrWidth'(int'(entry_job_q[side_slot.entry].side_slot) * HalfDepth +
+                                       int'(side_slot.beat));
+  assign side_free_o = side_re_o && side_slot.recon_last;
+
+  assign coef_slot = slot_q[DelayOut-1];
+
+  always_comb begin
+    logic [5:0] block_raster;
+    logic [2:0] width_log2;
+    width_log2 = 3'(entry_job_q[coef_slot.entry].log2n - 4'd2);
+    block_raster = ScanFwd[width_log2][entry_job_q[coef_slot.entry].scan_idx][coef_slot.beat];
+    coef_re_o = coef_slot.valid && coef_slot.is_coef;
+    coef_raddr_o = BufAddrWidth'(int'(entry_half_q[coef_slot.entry]) * HalfDepth +
+                                 (int'(block_raster) >> width_log2) * MaxBlocks +
+                                 (int'(block_raster) & ((1 << width_log2) - 1)));
+  end
+
+  assign half_free_o      = coef_re_o && coef_slot.tu_end;
+  assign half_free_half_o = entry_half_q[coef_slot.entry];
+
+  // ===========================================================================
+  // Reconstruction and beats
+  // ===========================================================================
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  slot_t                                    sum_slot;
+  slot_t                                    push_slot;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic   [    BlkSize-1:0][ReconWidth-1:0] sum_q;
+  logic   [LaneSamples-1:0][  BitDepth-1:0] orig1_q;
+  logic   [LaneSamples-1:0][  BitDepth-1:0] recon_q;
+  logic   [LaneSamples-1:0][  BitDepth-1:0] orig2_q;
+  block_t                                   coef_beat_q;
+  localparam int unsigned MaxSample = (1 << BitDepth) - 1;
+
+  assign sum_slot  = slot_q[DelayOut];
+  assign push_slot = slot_q[PushDelay-1];
+
+  always_ff @(posedge clk_i) begin
+    for (int idx = 0; idx < LaneSamples; idx++) begin
+      sum_q[idx]   <= residual[idx] + ReconWidth'(side_rdata_i[idx*BitDepth+:BitDepth]);
+      orig1_q[idx] <= side_rdata_i[(LaneSamples+idx)*BitDepth+:BitDepth];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int idx = 0; idx < LaneSamples; idx++) begin
+      if (sum_q[idx][ReconWidth-1]) begin
+        recon_q[idx] <= '0;
+      end else if (sum_q[idx] > ReconWidth'(MaxSample)) begin
+        recon_q[idx] <= BitDepth'(MaxSample);
+      end else begin
+        recon_q[idx] <= BitDepth'(sum_q[idx]);
+      end
+      orig2_q[idx] <= orig1_q[idx];
+    end
+  end
+
+  // Read data belongs to the slot one stage on
+  always_ff @(posedge clk_i) begin
+    for (int idx = 0; idx < BlkSize; idx++) begin
+      coef_beat_q[idx] <= coef_rdata_i[ScanFwd[2][entry_job_q[sum_slot.entry].scan_idx][idx]];
+    end
+  end
+
+  always_comb begin
+    data_valid_o    = push_slot.valid;
+    data_tu_end_o   = push_slot.tu_end;
+    data_o.tile     = entry_job_q[push_slot.entry].req.tile;
+    data_o.plane    = entry_job_q[push_slot.entry].req.plane;
+    data_o.level    = entry_job_q[push_slot.entry].req.level;
+    data_o.x4       = entry_job_q[push_slot.entry].req.x4;
+    data_o.y4       = entry_job_q[push_slot.entry].req.y4;
+    data_o.rdo_cand = entry_job_q[push_slot.entry].req.rdo_cand;
+    data_o.epoch    = entry_job_q[push_slot.entry].req.epoch;
+    data_o.is_coef  = push_slot.is_coef;
+    data_o.beat     = push_slot.beat;
+    for (int idx = 0; idx < LaneSamples; idx++) begin
+      data_o.data[idx] = push_slot.is_coef ? coef_beat_q[idx] : CoefWidth'(recon_q[idx]);
+    end
+  end
+
+  // ===========================================================================
+  // Distortion and response
+  // ===========================================================================
+
+  logic  [SquareWidth-1:0] square_q    [LaneSamples];
+  logic  [   SseWidth-1:0] quad_q      [          4];
+  logic  [   SseWidth-1:0] beat_sse_q;
+  logic  [   SseWidth-1:0] sse_acc_q;
+  logic  [   SseWidth-1:0] sse_total;
+  /* verilator lint_off UNUSEDSIGNAL */
+  slot_t                   beat_slot;
+  slot_t                   final_slot;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic  [   SseWidth-1:0] sse_final_q;
+
+  assign beat_slot  = slot_q[PushDelay+2];
+  assign final_slot = slot_q[PushDelay+3];
+
+  always_ff @(posedge clk_i) begin
+    for (int idx = 0; idx < LaneSamples; idx++) begin
+      logic signed [BitDepth:0] diff;
+      diff = $signed({1'b0, orig2_q[idx]}) - $signed({1'b0, recon_q[idx]});
+      square_q[idx] <= SquareWidth'(diff * diff);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int group = 0; group < 4; group++) begin
+      quad_q[group] <= SseWidth'(square_q[4*group]) + SseWidth'(square_q[4*group+1]) +
+                       SseWidth'(square_q[4*group+2]) + SseWidth'(square_q[4*group+3]);
+    end
+    beat_sse_q <= quad_q[0] + quad_q[1] + quad_q[2] + quad_q[3];
+  end
+
+  assign sse_total = (beat_slot.first ? '0 : sse_acc_q) + beat_sse_q;
+
+  always_ff @(posedge clk_i) begin
+    if (beat_slot.valid && !beat_slot.is_coef) begin
+      sse_acc_q <= sse_total;
+    end
+    if (beat_slot.valid && beat_slot.recon_last) begin
+      sse_final_q <= sse_total;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    dy_rdo_rate_t rate;
+    rate = entry_rate_q[final_slot.entry];
+    rsp_o.tile     <= entry_job_q[final_slot.entry].req.tile;
+    rsp_o.plane    <= entry_job_q[final_slot.entry].req.plane;
+    rsp_o.level    <= entry_job_q[final_slot.entry].req.level;
+    rsp_o.x4       <= entry_job_q[final_slot.entry].req.x4;
+    rsp_o.y4       <= entry_job_q[final_slot.entry].req.y4;
+    rsp_o.rdo_cand <= entry_job_q[final_slot.entry].req.rdo_cand;
+    rsp_o.epoch    <= entry_job_q[final_slot.entry].req.epoch;
+    rsp_o.sse      <= sse_final_q;
+    rsp_o.bits     <= rate.bits;
+    rsp_o.cost     <= CostWidth'(sse_final_q) + rate.lambda_term;
+    rsp_o.cbf      <= rate.cbf;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_valid_o <= 1'b0;
+    end else begin
+      rsp_valid_o <= final_slot.valid && final_slot.recon_last;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    rsp_entry <= final_slot.entry;
+  end
+
+  assign data_end   = push_slot.valid && push_slot.tu_end;
+  assign data_entry = push_slot.entry;
+
+  assign rsp_push   = rsp_valid_o;
+
+`ifndef SYNTHESIS
+  a_start_when_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> ready_o);
+  a_push_has_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) data_valid_o |-> data_free_i != '0);
+  a_recon_aligned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                                        sum_slot.valid && !sum_slot.is_coef |->
+                                        $past(
+      row_valid && row_delay == 0
+  ) || $past(
+      delay_valid_q[0]
+  ));
+  a_delay_no_clash :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                                        row_valid && row_delay > 0 |->
+                                        !(row_delay < MaxBlocks &&
+                                          delay_valid_q[row_delay % MaxBlocks]));
+`endif
+
+endmodule
