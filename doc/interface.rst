@@ -193,23 +193,23 @@ picture size and the part modes.
 Each CU follows in decoding order as one beat, then the coefficient beats of
 its coded TUs. The CU beat holds the fields of the following table.
 
-=========  =================================================================
-Bits       Field
-=========  =================================================================
-[2:0]      CU column inside the CTU, in 8-sample units
-[5:3]      CU row inside the CTU, in 8-sample units
-[7:6]      log2 CU size minus 3
-[8]        part_mode NxN
-[12:9]     cbf_luma of TU 0 to 3 (only bit 9 for 2Nx2N)
-[13]       cbf_cb
-[14]       cbf_cr
-[17:15]    intra_chroma_pred_mode (4 for DM, 0 for planar)
-[23:18]    chroma prediction mode
-[24+16k +: 16]  PU k (k = 0 to 3, zero for PUs that do not exist):
-           [5:0] luma mode, [6] prev_intra_luma_pred_flag, [8:7] mpm_idx,
-           [13:9] rem_intra_luma_pred_mode
-[127:88]   zero
-=========  =================================================================
+================  =================================================================
+Bits              Field
+================  =================================================================
+[2:0]             CU column inside the CTU, in 8-sample units
+[5:3]             CU row inside the CTU, in 8-sample units
+[7:6]             log2 CU size minus 3
+[8]               part_mode NxN
+[12:9]            cbf_luma of TU 0 to 3 (only bit 9 for 2Nx2N)
+[13]              cbf_cb
+[14]              cbf_cr
+[17:15]           intra_chroma_pred_mode (4 for DM, 0 for planar)
+[23:18]           chroma prediction mode
+[24+16k +: 16]    PU k (k = 0 to 3, zero for PUs that do not exist):
+                  [5:0] luma mode, [6] prev_intra_luma_pred_flag, [8:7] mpm_idx,
+                  [13:9] rem_intra_luma_pred_mode
+[127:88]          zero
+================  =================================================================
 
 5.4 Coefficient beats
 ---------------------
@@ -230,16 +230,16 @@ samples.
 
 The region header beat holds the fields of the following table.
 
-=========  =================================================================
-Bits       Field
-=========  =================================================================
-[1:0]      region index
-[2]        split flag of the 32×32 node
-[6:3]      split flags of its 16×16 nodes
-[7+7k +: 7]  decoder QpY of the CU covering 8×8 block k (z-order in the
-           region, k = 0 to 15), two's complement, zero outside the picture
-[127:119]  zero
-=========  =================================================================
+=============  =================================================================
+Bits           Field
+=============  =================================================================
+[1:0]          region index
+[2]            split flag of the 32×32 node
+[6:3]          split flags of its 16×16 nodes
+[7+7k +: 7]    decoder QpY of the CU covering 8×8 block k (z-order in the
+               region, k = 0 to 15), two's complement, zero outside the picture
+[127:119]      zero
+=============  =================================================================
 
 The samples follow as luma 32×32, then Cb 16×16, then Cr 16×16, each in
 raster order. The 8-bit variant packs 16 samples of 8 bits per beat and the

@@ -53,42 +53,42 @@ later with no valid on the answer.
 
 The following table lists every inter-unit channel.
 
-=========================  ===============  =================  =====================
-Channel (struct)           From             To                 Protocol
-=========================  ===============  =================  =====================
-job, weights, thresholds,  regs             all                static while busy
+============================  ===============  =================  =====================
+Channel (struct)              From             To                 Protocol
+============================  ===============  =================  =====================
+job, weights, thresholds,     regs             all                static while busy
 lambda table, geometry
-start                      regs             all                one-cycle pulse
-ctu valid and info         fetch            quadtree           level per tile
-ctu release                quadtree         fetch              pulse per tile
-region ready, release      fetch, quadtree  quadtree, fetch    level, pulse per tile
-md (dy_md_req_t)           predictor        fetch              valid/ready, answer
-                                                               two cycles after
-                                                               accept
-rdo orig (dy_rdo_orig_*)   RDO, two ports   fetch              fixed latency 2
-ctu ctx (dy_ctu_ctx_t)     quadtree         neighbor, pred,    level per tile
-                                            RDO
-nbr open (dy_nbr_open_t)   quadtree         neighbor           valid/ready, done
-                                                               pulse per tile
-ref (dy_ref_req_t)         predictor        neighbor           fixed latency 1
-nbr commit                 quadtree         neighbor           valid/ready
-pass (dy_pass_t)           scheduler        predictor          valid/ready
-pass done (dy_pass_t)      predictor        scheduler,         push
-                                            quadtree
-rmd (dy_rmd_rsp_t)         predictor        quadtree           push
-pred wr (dy_pred_wr_t)     predictor        RDO                push
-rdo req (dy_rdo_req_t)     quadtree         RDO                valid/ready
-rdo data (dy_rdo_data_t)   RDO              quadtree           push, before rsp
-rdo rsp (dy_rdo_rsp_t)     RDO              quadtree           push
-region (dy_region_info_t)  quadtree         packer             valid/ready
-region rd (dy_region_rd_t) packer           quadtree           fixed latency 1
-region free                packer           quadtree           pulse, tile and
-                                                               buffer
-rows done                  packer           quadtree           level per tile, CTU
-                                                               rows accepted on
-                                                               both streams
-job done                   packer           regs               pulse
-=========================  ===============  =================  =====================
+start                         regs             all                one-cycle pulse
+ctu valid and info            fetch            quadtree           level per tile
+ctu release                   quadtree         fetch              pulse per tile
+region ready, release         fetch, quadtree  quadtree, fetch    level, pulse per tile
+md (dy_md_req_t)              predictor        fetch              valid/ready, answer
+                                                                  two cycles after
+                                                                  accept
+rdo orig (dy_rdo_orig_*)      RDO, two ports   fetch              fixed latency 2
+ctu ctx (dy_ctu_ctx_t)        quadtree         neighbor, pred,    level per tile
+                                               RDO
+nbr open (dy_nbr_open_t)      quadtree         neighbor           valid/ready, done
+                                                                  pulse per tile
+ref (dy_ref_req_t)            predictor        neighbor           fixed latency 1
+nbr commit                    quadtree         neighbor           valid/ready
+pass (dy_pass_t)              scheduler        predictor          valid/ready
+pass done (dy_pass_t)         predictor        scheduler,         push
+                                               quadtree
+rmd (dy_rmd_rsp_t)            predictor        quadtree           push
+pred wr (dy_pred_wr_t)        predictor        RDO                push
+rdo req (dy_rdo_req_t)        quadtree         RDO                valid/ready
+rdo data (dy_rdo_data_t)      RDO              quadtree           push, before rsp
+rdo rsp (dy_rdo_rsp_t)        RDO              quadtree           push
+region (dy_region_info_t)     quadtree         packer             valid/ready
+region rd (dy_region_rd_t)    packer           quadtree           fixed latency 1
+region free                   packer           quadtree           pulse, tile and
+                                                                  buffer
+rows done                     packer           quadtree           level per tile, CTU
+                                                                  rows accepted on
+                                                                  both streams
+job done                      packer           regs               pulse
+============================  ===============  =================  =====================
 
 On rdo data, a TU's recon beats come before its coefficient beats, each in beat
 order, and beats of TUs from the two lanes can interleave.

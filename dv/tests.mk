@@ -4,6 +4,7 @@
 
 include dv/model/model.mk
 include dv/tb/tests.mk
+include dv/mutants/mutants.mk
 
 .PHONY: test
-test: model-selftest model-hevc test-unit test-tb
+test: model-selftest model-hevc test-unit test-tb test-tb-selftest

@@ -14,7 +14,6 @@ rtl/neighbor/dy_nbr_slot.sv
 rtl/neighbor/dy_nbr_subst.sv
 rtl/neighbor/dy_nbr_tile.sv
 rtl/neighbor/dy_neighbor.sv
-rtl/packer/dy_pack_copy.sv
 rtl/packer/dy_pack_rec.sv
 rtl/packer/dy_pack_syn.sv
 rtl/packer/dy_packer.sv

@@ -1,76 +1,90 @@
 // =============================================================================
-// dy_pack_syn.sv : syntax spill buffer and syntax stream
+// dy_pack_syn.sv : syntax stream from the region store
 // =============================================================================
 
 module dy_pack_syn
   import dy_pkg::*;
 #(
-    parameter type         axis_req_t = dy_axis_req_t,
-    parameter type         axis_rsp_t = dy_axis_rsp_t,
-    parameter int unsigned SpillDepth = 1024
+    parameter type axis_req_t = dy_axis_req_t,
+    parameter type axis_rsp_t = dy_axis_rsp_t
 ) (
     input logic clk_i,
     input logic rst_ni,
 
-    input dy_tag_t      job_tag_i,
-    // Only the tile column widths and count are needed
-    /* verilator lint_off UNUSEDSIGNAL */
-    input dy_pic_geom_t geom_i,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input logic         start_i,
+    input dy_tag_t job_tag_i,
 
-    // Region intake, for the CTU header
-    input  logic                           region_fire_i,
-    // The buffer and last-CTU fields serve the other paths
+    input  logic            region_valid_i,
+    input  logic            region_fire_i,
+    output logic            region_ready_o,
+    // The last-CTU flag is not needed, CTUs are counted instead
     /* verilator lint_off UNUSEDSIGNAL */
-    input  dy_region_info_t                region_i,
+    input  dy_region_info_t region_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic            [NumTiles-1:0] header_room_o,
-    output logic            [NumTiles-1:0] end_room_o,
 
-    // Beats from the copy engine
-    input  logic                       wr_valid_i,
-    input  dy_tile_t                   wr_tile_i,
-    input  logic     [StreamWidth-1:0] wr_data_i,
-    input  logic                       wr_end_i,
-    input  logic                       wr_last_i,
-    output logic     [   NumTiles-1:0] space_o,
+    output logic              rd_want_o,
+    output dy_region_rd_t     rd_o,
+    input  logic              rd_grant_i,
+    input  dy_region_rd_rsp_t rd_rsp_i,
+
+    output logic done_o,
 
     output axis_req_t syn_req_o,
     input  axis_rsp_t syn_rsp_i
 );
 
   // ===========================================================================
-  // Types
+  // Types and sizes
   // ===========================================================================
 
   // verilog_format: off
-  localparam int unsigned PtrWidth    = $clog2(SpillDepth);
-  localparam int unsigned CountWidth  = PtrWidth + 1;
-  localparam int unsigned HeaderDepth = 2;
-  localparam int unsigned EndDepth    = 8;
-  localparam int unsigned OutDepth    = 4;
-  localparam int unsigned NumSplit16  = 16;
-  localparam int unsigned Split32Pos  = 26;
-  localparam int unsigned Split16Pos  = 30;
+  localparam int unsigned NumBlocks  = 16;
+  localparam int unsigned NumTus     = 6;  // luma 0 to 3, Cb, Cr
+  localparam int unsigned TuCb       = 4;
+  localparam int unsigned TuCr       = 5;
+  localparam int unsigned PuBits     = 16;
+  localparam int unsigned PuOffset   = 24;
+  localparam int unsigned ReadWidth  = 6;
+  localparam int unsigned HalfCoefs  = LaneSamples / 2;
+  localparam int unsigned NumSlots   = 2 * NumTiles;
+  localparam int unsigned QueueDepth = NumSlots;
+  localparam int unsigned OutDepth   = 4;
+  localparam int unsigned GroupBlks  = 4;
+  localparam int unsigned NumGroups  = NumBlocks / GroupBlks;
+  localparam int unsigned GroupBits  = $bits(dy_blk_info_t) * GroupBlks;
   // verilog_format: on
 
-  typedef logic [PtrWidth-1:0] ptr_t;
-  typedef logic [CountWidth-1:0] count_t;
   typedef logic [StreamWidth-1:0] beat_t;
+  typedef dy_blk_info_t [NumBlocks-1:0] blk_set_t;
+  typedef logic [$clog2(NumGroups)-1:0] group_t;
 
   typedef struct packed {
-    dy_ctu_coord_t         ctu_x;
-    dy_ctu_coord_t         ctu_y;
-    dy_qp_t                qp;
-    logic [3:0]            split32;
-    logic [NumSplit16-1:0] split16;
-  } header_t;
+    dy_tile_t      tile;
+    logic          buffer;
+    dy_ctu_coord_t ctu_x;
+    dy_ctu_coord_t ctu_y;
+    dy_qp_t        qp;
+    logic [1:0]    region;
+    logic          first;
+    logic          last;
+    logic          split32;
+    logic [3:0]    split16;
+  } entry_t;
 
-  typedef struct packed {
-    ptr_t addr;
-    logic last;
-  } end_t;
+  typedef enum logic [2:0] {
+    StIdle   = 3'd0,
+    StCtu    = 3'd1,
+    StRegion = 3'd2,
+    StBlock  = 3'd3,
+    StTu     = 3'd4
+  } state_e;
+
+  typedef enum logic [2:0] {
+    BeatCtu    = 3'd0,
+    BeatRegion = 3'd1,
+    BeatCu     = 3'd2,
+    BeatCoefLo = 3'd3,
+    BeatCoefHi = 3'd4
+  } beat_e;
 
   typedef struct packed {
     beat_t    data;
@@ -80,374 +94,437 @@ module dy_pack_syn
   } out_beat_t;
 
   // ===========================================================================
-  // CTU headers
+  // Region queue and block store
   // ===========================================================================
 
-  logic    [           3:0] split32_acc_q  [NumTiles];
-  logic    [NumSplit16-1:0] split16_acc_q  [NumTiles];
-  logic    [           3:0] split32_new;
-  logic    [NumSplit16-1:0] split16_new;
-  logic    [           3:0] region_split16;
-  header_t                  header_in;
-
-  logic    [  NumTiles-1:0] header_push;
-  logic    [  NumTiles-1:0] header_ready;
-  logic    [  NumTiles-1:0] header_valid;
-  logic    [  NumTiles-1:0] header_pop;
-  header_t                  header_out     [NumTiles];
-
-  // A 16x16 node with no sample in the picture carries no flag
-  always_comb begin
-    for (int k = 0; k < 4; k++) begin
-      region_split16[k] = region_i.split16[k] && region_i.blk[4*k].in_pic;
-    end
-  end
-
-  always_comb begin
-    split32_new                       = region_i.first ? '0 : split32_acc_q[region_i.tile];
-    split16_new                       = region_i.first ? '0 : split16_acc_q[region_i.tile];
-    split32_new[region_i.region]      = region_i.split32;
-    split16_new[4*region_i.region+:4] = region_split16;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int t = 0; t < NumTiles; t++) begin
-        split32_acc_q[t] <= '0;
-        split16_acc_q[t] <= '0;
-      end
-    end else if (region_fire_i) begin
-      split32_acc_q[region_i.tile] <= split32_new;
-      split16_acc_q[region_i.tile] <= split16_new;
-    end
-  end
-
-  assign header_in.ctu_x   = region_i.ctu_x;
-  assign header_in.ctu_y   = region_i.ctu_y;
-  assign header_in.qp      = region_i.qp;
-  assign header_in.split32 = split32_new;
-  assign header_in.split16 = split16_new;
-
-  // ===========================================================================
-  // Per-tile queues
-  // ===========================================================================
-
-  logic   [             NumTiles-1:0] end_push;
-  logic   [             NumTiles-1:0] end_ready;
-  logic   [             NumTiles-1:0] end_valid;
-  logic   [             NumTiles-1:0] end_pop;
-  end_t                               end_in;
-  end_t                               end_out     [NumTiles];
-
-  // Header occupancy is not needed, ready covers it
+  entry_t entry_in;
+  entry_t entry;
+  logic entry_valid;
+  logic entry_pop;
+  logic queue_ready;
+  // Occupancy is not needed, ready covers it
   /* verilator lint_off UNUSEDSIGNAL */
-  logic   [$clog2(HeaderDepth+1)-1:0] header_count[NumTiles];
+  logic [$clog2(QueueDepth+1)-1:0] queue_count;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic   [   $clog2(EndDepth+1)-1:0] end_count   [NumTiles];
 
-  ptr_t                               wr_ptr_q    [NumTiles];
-  ptr_t                               rd_ptr_q    [NumTiles];
-  count_t                             count_q     [NumTiles];
-
-  assign end_in.addr = wr_ptr_q[wr_tile_i];
-  assign end_in.last = wr_last_i;
-
-  for (genvar t = 0; t < NumTiles; t++) begin : g_tile
-    assign header_push[t] = region_fire_i && region_i.last && (region_i.tile == dy_tile_t'(t));
-    assign end_push[t]    = wr_valid_i && wr_end_i && (wr_tile_i == dy_tile_t'(t));
-
-    dy_fifo #(
-        .data_t(header_t),
-        .Depth (HeaderDepth)
-    ) u_header_fifo (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .in_valid_i (header_push[t]),
-        .in_ready_o (header_ready[t]),
-        .in_data_i  (header_in),
-        .out_valid_o(header_valid[t]),
-        .out_ready_i(header_pop[t]),
-        .out_data_o (header_out[t]),
-        .count_o    (header_count[t])
-    );
-
-    dy_fifo #(
-        .data_t(end_t),
-        .Depth (EndDepth)
-    ) u_end_fifo (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .in_valid_i (end_push[t]),
-        .in_ready_o (end_ready[t]),
-        .in_data_i  (end_in),
-        .out_valid_o(end_valid[t]),
-        .out_ready_i(end_pop[t]),
-        .out_data_o (end_out[t]),
-        .count_o    (end_count[t])
-    );
-
-    // A region's end entry is pushed with its last beat, one cycle after the
-    // copy engine goes idle, so a push in flight counts against the room
-    assign end_room_o[t] = (32'(end_count[t]) + 32'(end_push[t])) < EndDepth;
-
-    // The copy engine has at most one beat in flight
-    assign space_o[t] = (count_q[t] + count_t'(wr_valid_i && (wr_tile_i == dy_tile_t'(t)))) <
-                        count_t'(SpillDepth);
+  always_comb begin
+    entry_in.tile    = region_i.tile;
+    entry_in.buffer  = region_i.buffer;
+    entry_in.ctu_x   = region_i.ctu_x;
+    entry_in.ctu_y   = region_i.ctu_y;
+    entry_in.qp      = region_i.qp;
+    entry_in.region  = region_i.region;
+    entry_in.first   = region_i.first;
+    entry_in.last    = region_i.last;
+    entry_in.split32 = region_i.split32;
+    for (int k = 0; k < 4; k++) begin
+      entry_in.split16[k] = region_i.split16[k] && region_i.blk[4*k].in_pic;
+    end
   end
 
-  assign header_room_o = header_ready;
-
-  // ===========================================================================
-  // Spill buffer
-  // ===========================================================================
-
-  logic                                     ram_re;
-  logic     [$clog2(NumTiles)+PtrWidth-1:0] ram_raddr;
-  beat_t                                    ram_rdata;
-  dy_tile_t                                 read_tile;
-  logic                                     read_fire;
-
-  // One port is enough, because a CTU needs at most about 1,700 accesses
-  // against a period of 4,600 cycles. Writes cannot wait, since their data
-  // comes straight from the region store, so they win and reads use the
-  // cycles between them.
-  dy_ram_sp #(
-      .Depth(NumTiles * SpillDepth),
-      .Width(StreamWidth)
-  ) u_spill (
-      .clk_i  (clk_i),
-      .req_i  (wr_valid_i || ram_re),
-      .we_i   (wr_valid_i),
-      .addr_i (wr_valid_i ? {wr_tile_i, wr_ptr_q[wr_tile_i]} : ram_raddr),
-      .wdata_i(wr_data_i),
-      .rdata_o(ram_rdata)
+  dy_fifo #(
+      .data_t(entry_t),
+      .Depth (QueueDepth)
+  ) u_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (region_fire_i),
+      .in_ready_o (queue_ready),
+      .in_data_i  (entry_in),
+      .out_valid_o(entry_valid),
+      .out_ready_i(entry_pop),
+      .out_data_o (entry),
+      .count_o    (queue_count)
   );
 
+  // The block fields are kept per region buffer, whose slot the quadtree does
+  // not reuse before the release, so no slot is written while it is walked.
+  // They go in as four groups of four blocks over four cycles, which keeps
+  // the store one macro deep. The offered region is held stable meanwhile.
+  group_t                 store_group_q;
+  logic                   store_we;
+  logic                   load_start;
+  logic                   load_busy_q;
+  group_t                 load_group_q;
+  logic                   blk_read;
+  group_t                 read_group;
+  logic   [GroupBits-1:0] blk_rdata;
+
+  assign store_we       = region_valid_i && queue_ready;
+  assign region_ready_o = queue_ready && (store_group_q == group_t'(NumGroups - 1));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int t = 0; t < NumTiles; t++) begin
-        wr_ptr_q[t] <= '0;
-        rd_ptr_q[t] <= '0;
-        count_q[t]  <= '0;
-      end
+      store_group_q <= '0;
+    end else if (region_fire_i) begin
+      store_group_q <= '0;
+    end else if (store_we && !region_ready_o) begin
+      store_group_q <= store_group_q + group_t'(1);
+    end
+  end
+
+  assign read_group = load_busy_q ? load_group_q : '0;
+  assign blk_read   = load_start || load_busy_q;
+
+  dy_ram_1r1w #(
+      .Depth(NumSlots * NumGroups),
+      .Width(GroupBits)
+  ) u_blk_store (
+      .clk_i  (clk_i),
+      .we_i   (store_we),
+      .waddr_i({region_i.tile, region_i.buffer, store_group_q}),
+      .wdata_i(region_i.blk[GroupBlks*store_group_q+:GroupBlks]),
+      .re_i   (blk_read),
+      .raddr_i({entry.tile, entry.buffer, read_group}),
+      .rdata_o(blk_rdata)
+  );
+
+  // ===========================================================================
+  // Walk state
+  // ===========================================================================
+
+  state_e                       state_q;
+  blk_set_t                     blks_q;
+  logic                         fill_q;
+  group_t                       fill_group_q;
+  logic                         loaded;
+  logic         [          3:0] blk_q;
+  logic         [          2:0] tu_q;
+  logic         [ReadWidth-1:0] read_q;
+  logic                         half_q;
+
+  dy_blk_info_t                 blk;
+  logic                         origin;
+  logic         [NumBlocks-1:0] origin_mask;
+  logic                         later_blocks;
+  logic         [   NumTus-1:0] coded_mask;
+  logic                         tu_coded;
+  logic                         tu_later;
+  logic                         luma_tu;
+  dy_level_t                    tu_level;
+  logic         [ReadWidth-1:0] reads_m1;
+  logic         [          1:0] blk_x8;
+  logic         [          1:0] blk_y8;
+
+  assign blk = blks_q[blk_q];
+
+  always_comb begin
+    for (int k = 0; k < NumBlocks; k++) begin
+      origin_mask[k] = blks_q[k].in_pic && blks_q[k].cu_origin;
+    end
+  end
+
+  assign origin = origin_mask[blk_q];
+  assign later_blocks = |(origin_mask & (16'hFFFE << blk_q));
+  assign coded_mask = {
+    blk.cbf_cr, blk.cbf_cb, blk.part_nxn ? blk.cbf_luma : {3'b000, blk.cbf_luma[0]}
+  };
+  assign tu_coded = coded_mask[tu_q];
+  assign tu_later = |(coded_mask & (6'b111110 << tu_q));
+  assign luma_tu = (tu_q < 3'(TuCb));
+  assign blk_x8 = {blk_q[2], blk_q[0]};
+  assign blk_y8 = {blk_q[3], blk_q[1]};
+
+  // A 4x4 TU is one read of 16 levels, each size up quadruples it
+  always_comb begin
+    if (blk.part_nxn) begin
+      tu_level = Level4;
+    end else if (luma_tu) begin
+      tu_level = dy_level_t'(blk.log2_size_m3 + 2'd1);
     end else begin
-      for (int t = 0; t < NumTiles; t++) begin
-        if (wr_valid_i && (wr_tile_i == dy_tile_t'(t))) begin
-          wr_ptr_q[t] <= wr_ptr_q[t] + ptr_t'(1);
-        end
-        if (read_fire && (read_tile == dy_tile_t'(t))) begin
-          rd_ptr_q[t] <= rd_ptr_q[t] + ptr_t'(1);
-        end
-        count_q[t] <= count_q[t] + count_t'(wr_valid_i && (wr_tile_i == dy_tile_t'(t))) -
-                      count_t'(read_fire && (read_tile == dy_tile_t'(t)));
-      end
+      tu_level = dy_level_t'(blk.log2_size_m3);
     end
+    reads_m1 = ReadWidth'((7'd1 << (2 * tu_level)) - 7'd1);
   end
 
   // ===========================================================================
-  // Output selection
+  // Region store read
   // ===========================================================================
-
-  // Tiles switch only at region boundaries. A new CTU starts only once its
-  // header is known and its first beat is in the spill buffer.
-  logic                               in_region_q;
-  dy_tile_t                           cur_tile_q;
-  logic      [          NumTiles-1:0] in_ctu_q;
-  dy_tile_t                           last_tile_q;
-
-  logic      [          NumTiles-1:0] eligible;
-  logic                               pick_valid;
-  dy_tile_t                           pick_tile;
-  logic                               credit;
-  logic                               issue_header;
-  logic                               is_end;
-  logic                               is_last;
-
-  logic                               out_push;
-  logic                               out_ready;
-  out_beat_t                          out_in;
-  logic                               out_valid;
-  out_beat_t                          out_head;
-  logic      [$clog2(OutDepth+1)-1:0] out_count;
-
-  logic                               stage_valid_q;
-  logic                               stage_header_q;
-  logic                               stage_last_q;
-  dy_tile_t                           stage_tile_q;
-  header_t                            stage_hdr_q;
-
-  // ===========================================================================
-  // Lead between tiles
-  // ===========================================================================
-
-  // A CTU of row r + 2 leaves only after every tile has sent row r. The
-  // spill buffer can hold a tile's rows back behind a region release, so
-  // the quadtree's own check on released regions does not cover this stream.
-  logic      [       CtuCoordWidth:0] rows_sent_q    [NumTiles];
-  logic      [                   6:0] cols_sent_q    [NumTiles];
-  logic      [          NumTiles-1:0] lead_ok;
-  logic      [          NumTiles-1:0] lead_ok_q;
-  logic                               ctu_sent;
-
-  assign ctu_sent = syn_req_o.tvalid && syn_rsp_i.tready && syn_req_o.tlast;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int t = 0; t < NumTiles; t++) begin
-        rows_sent_q[t] <= '0;
-        cols_sent_q[t] <= '0;
-      end
-    end else if (start_i) begin
-      for (int t = 0; t < NumTiles; t++) begin
-        rows_sent_q[t] <= '0;
-        cols_sent_q[t] <= '0;
-      end
-    end else if (ctu_sent) begin
-      if (cols_sent_q[syn_req_o.tdest] + 7'd1 == geom_i.tile[syn_req_o.tdest].num_cols) begin
-        cols_sent_q[syn_req_o.tdest] <= '0;
-        rows_sent_q[syn_req_o.tdest] <= rows_sent_q[syn_req_o.tdest] + 1'b1;
-      end else begin
-        cols_sent_q[syn_req_o.tdest] <= cols_sent_q[syn_req_o.tdest] + 7'd1;
-      end
-    end
-  end
 
   always_comb begin
-    for (int t = 0; t < NumTiles; t++) begin
-      lead_ok[t] = 1'b1;
-      for (int u = 0; u < NumTiles; u++) begin
-        if ((3'(u) < geom_i.num_tiles) &&
-            (rows_sent_q[u] + 1'b1 < (CtuCoordWidth + 1)'(header_out[t].ctu_y))) begin
-          lead_ok[t] = 1'b0;
-        end
-      end
-    end
-  end
-
-  // Registered to keep the row compares off the selection path. A new head
-  // header waits one cycle for its own compare, and a popped header's tile
-  // stays inside its CTU for longer than that.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lead_ok_q <= '0;
+    rd_o         = '0;
+    rd_o.tile    = entry.tile;
+    rd_o.buffer  = entry.buffer;
+    rd_o.is_coef = 1'b1;
+    rd_o.level   = tu_level;
+    rd_o.beat    = read_q;
+    if (luma_tu) begin
+      rd_o.plane = PlaneY;
+      rd_o.x4    = {blk_x8, blk.part_nxn && tu_q[0]};
+      rd_o.y4    = {blk_y8, blk.part_nxn && tu_q[1]};
     end else begin
-      lead_ok_q <= lead_ok & header_valid;
-    end
-  end
-
-  always_comb begin
-    for (int t = 0; t < NumTiles; t++) begin
-      eligible[t] = (count_q[t] != '0) && (in_ctu_q[t] || (header_valid[t] && lead_ok_q[t]));
-    end
-  end
-
-  always_comb begin
-    pick_valid = 1'b0;
-    pick_tile  = last_tile_q;
-    for (int step = NumTiles; step >= 1; step--) begin
-      if (eligible[2'(last_tile_q+2'(step))]) begin
-        pick_valid = 1'b1;
-        pick_tile  = 2'(last_tile_q + 2'(step));
-      end
-    end
-  end
-
-  assign credit = (32'(out_count) + 32'(stage_valid_q)) < OutDepth;
-
-  always_comb begin
-    issue_header = 1'b0;
-    read_fire    = 1'b0;
-    read_tile    = cur_tile_q;
-    if (credit) begin
-      if (in_region_q) begin
-        read_fire = (count_q[cur_tile_q] != '0) && !wr_valid_i;
-      end else if (pick_valid) begin
-        read_tile    = pick_tile;
-        issue_header = !in_ctu_q[pick_tile];
-        read_fire    = in_ctu_q[pick_tile] && !wr_valid_i;
-      end
-    end
-  end
-
-  assign is_end  = end_valid[read_tile] && (end_out[read_tile].addr == rd_ptr_q[read_tile]);
-  assign is_last = is_end && end_out[read_tile].last;
-
-  always_comb begin
-    for (int t = 0; t < NumTiles; t++) begin
-      header_pop[t] = issue_header && (read_tile == dy_tile_t'(t));
-      end_pop[t]    = read_fire && is_end && (read_tile == dy_tile_t'(t));
-    end
-  end
-
-  assign ram_re    = read_fire;
-  assign ram_raddr = {read_tile, rd_ptr_q[read_tile]};
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      in_region_q <= 1'b0;
-      cur_tile_q  <= '0;
-      in_ctu_q    <= '0;
-      last_tile_q <= dy_tile_t'(NumTiles - 1);
-    end else begin
-      if (issue_header) begin
-        in_region_q         <= 1'b1;
-        cur_tile_q          <= read_tile;
-        last_tile_q         <= read_tile;
-        in_ctu_q[read_tile] <= 1'b1;
-      end else if (read_fire) begin
-        in_region_q <= !is_end;
-        cur_tile_q  <= read_tile;
-        last_tile_q <= read_tile;
-        if (is_last) begin
-          in_ctu_q[read_tile] <= 1'b0;
-        end
-      end
+      rd_o.plane = (tu_q == 3'(TuCr)) ? PlaneCr : PlaneCb;
+      rd_o.x4    = {1'b0, blk_x8};
+      rd_o.y4    = {1'b0, blk_y8};
     end
   end
 
   // ===========================================================================
-  // Output stage
+  // Beat contents
   // ===========================================================================
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stage_valid_q  <= 1'b0;
-      stage_header_q <= 1'b0;
-      stage_last_q   <= 1'b0;
-      stage_tile_q   <= '0;
-      stage_hdr_q    <= '0;
-    end else begin
-      stage_valid_q <= issue_header || read_fire;
-      if (issue_header || read_fire) begin
-        stage_header_q <= issue_header;
-        stage_last_q   <= read_fire && is_last;
-        stage_tile_q   <= read_tile;
-        stage_hdr_q    <= header_out[read_tile];
-      end
-    end
+  beat_t ctu_header;
+  beat_t region_header;
+
+  always_comb begin
+    ctu_header        = '0;
+    ctu_header[3:0]   = job_tag_i;
+    ctu_header[9:4]   = entry.ctu_x;
+    ctu_header[15:10] = entry.ctu_y;
+    ctu_header[17:16] = entry.tile;
+    ctu_header[24:18] = entry.qp;
+    ctu_header[25]    = 1'b1;
   end
 
-  function automatic beat_t header_beat(header_t h, dy_tag_t tag, dy_tile_t tile);
+  always_comb begin
+    region_header      = '0;
+    region_header[1:0] = entry.region;
+    region_header[2]   = entry.split32;
+    region_header[6:3] = entry.split16;
+  end
+
+  // The position flags of the block are checked before a CU beat is issued
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic beat_t cu_beat(dy_blk_info_t b, logic [1:0] region, logic [3:0] index);
+    /* verilator lint_on UNUSEDSIGNAL */
     beat_t beat;
-    beat                         = '0;
-    beat[3:0]                    = tag;
-    beat[9:4]                    = h.ctu_x;
-    beat[15:10]                  = h.ctu_y;
-    beat[17:16]                  = tile;
-    beat[24:18]                  = h.qp;
-    beat[25]                     = 1'b1;
-    beat[Split32Pos+:4]          = h.split32;
-    beat[Split16Pos+:NumSplit16] = h.split16;
+    beat        = '0;
+    beat[2:0]   = {region[0], index[2], index[0]};
+    beat[5:3]   = {region[1], index[3], index[1]};
+    beat[7:6]   = b.log2_size_m3;
+    beat[8]     = b.part_nxn;
+    beat[12:9]  = b.part_nxn ? b.cbf_luma : {3'b000, b.cbf_luma[0]};
+    beat[13]    = b.cbf_cb;
+    beat[14]    = b.cbf_cr;
+    beat[17:15] = b.chroma_ipm;
+    beat[23:18] = b.chroma_mode;
+    for (int k = 0; k < 4; k++) begin
+      if ((k == 0) || b.part_nxn) begin
+        beat[PuOffset+PuBits*k+:PuBits] = {
+          2'b00, b.rem_mode[k], b.mpm_idx[k], b.mpm_flag[k], b.luma_mode[k]
+        };
+      end
+    end
     return beat;
   endfunction
 
-  assign out_push = stage_valid_q;
-  assign out_in.data = stage_header_q ? header_beat(
-      stage_hdr_q, job_tag_i, stage_tile_q
-  ) : ram_rdata;
-  assign out_in.last = stage_last_q;
-  assign out_in.dest = stage_tile_q;
-  assign out_in.first = stage_header_q;
+  // ===========================================================================
+  // Beat issue
+  // ===========================================================================
+
+  logic                              credit;
+  logic                              emit;
+  beat_e                             emit_kind;
+  logic                              emit_end;
+  logic                              tu_last_read;
+  logic     [$clog2(OutDepth+1)-1:0] out_count;
+
+  logic                              stage_valid_q;
+  beat_e                             stage_kind_q;
+  dy_tile_t                          stage_tile_q;
+  logic                              stage_end_q;
+  logic                              stage_last_q;
+  beat_t                             stage_beat_q;
+
+  assign credit       = (32'(out_count) + 32'(stage_valid_q)) < OutDepth;
+  assign tu_last_read = (read_q == reads_m1);
+  assign load_start   = (state_q == StIdle) && entry_valid;
+  assign loaded       = !load_busy_q && !fill_q;
+
+  always_comb begin
+    emit      = 1'b0;
+    emit_kind = BeatCu;
+    emit_end  = 1'b0;
+    rd_want_o = 1'b0;
+    if (credit) begin
+      case (state_q)
+        StCtu: begin
+          emit      = 1'b1;
+          emit_kind = BeatCtu;
+        end
+        StRegion: begin
+          emit      = 1'b1;
+          emit_kind = BeatRegion;
+        end
+        StBlock: begin
+          emit      = origin && loaded;
+          emit_kind = BeatCu;
+          emit_end  = (coded_mask == '0) && !later_blocks;
+        end
+        StTu: begin
+          if (tu_coded) begin
+            rd_want_o = !half_q;
+            emit      = half_q || rd_grant_i;
+            emit_kind = half_q ? BeatCoefHi : BeatCoefLo;
+            emit_end  = half_q && tu_last_read && !tu_later && !later_blocks;
+          end
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  assign entry_pop = emit && emit_end;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= StIdle;
+      blk_q   <= '0;
+      tu_q    <= '0;
+      read_q  <= '0;
+      half_q  <= 1'b0;
+    end else begin
+      case (state_q)
+        StIdle: begin
+          if (entry_valid) begin
+            state_q <= entry.first ? StCtu : StRegion;
+          end
+        end
+        StCtu: begin
+          if (emit) begin
+            state_q <= StRegion;
+          end
+        end
+        StRegion: begin
+          if (emit) begin
+            state_q <= StBlock;
+            blk_q   <= '0;
+            tu_q    <= '0;
+            read_q  <= '0;
+            half_q  <= 1'b0;
+          end
+        end
+        StBlock: begin
+          // Block fields still loading
+          if (!loaded) begin
+            state_q <= StBlock;
+          end else if (emit && emit_end) begin
+            state_q <= StIdle;
+          end else if (!origin) begin
+            blk_q <= blk_q + 4'd1;
+          end else if (emit) begin
+            if (coded_mask != '0) begin
+              state_q <= StTu;
+              tu_q    <= '0;
+              read_q  <= '0;
+              half_q  <= 1'b0;
+            end else begin
+              blk_q <= blk_q + 4'd1;
+            end
+          end
+        end
+        default: begin
+          if (emit && emit_end) begin
+            state_q <= StIdle;
+          end else if (!tu_coded || (emit && half_q && tu_last_read)) begin
+            read_q <= '0;
+            half_q <= 1'b0;
+            if (tu_q == 3'(TuCr)) begin
+              state_q <= StBlock;
+              blk_q   <= blk_q + 4'd1;
+            end else begin
+              tu_q <= tu_q + 3'd1;
+            end
+          end else if (emit) begin
+            half_q <= !half_q;
+            if (half_q) begin
+              read_q <= read_q + ReadWidth'(1);
+            end
+          end
+        end
+      endcase
+    end
+  end
+
+  // Block groups arrive one cycle after each read, while the headers go out
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_busy_q  <= 1'b0;
+      load_group_q <= '0;
+      fill_q       <= 1'b0;
+      fill_group_q <= '0;
+    end else begin
+      if (load_start) begin
+        load_busy_q  <= 1'b1;
+        load_group_q <= group_t'(1);
+      end else if (load_busy_q) begin
+        load_busy_q  <= (load_group_q != group_t'(NumGroups - 1));
+        load_group_q <= load_group_q + group_t'(1);
+      end
+      fill_q       <= blk_read;
+      fill_group_q <= read_group;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      blks_q <= '0;
+    end else if (fill_q) begin
+      blks_q[GroupBlks*fill_group_q+:GroupBlks] <= blk_rdata;
+    end
+  end
+
+  // ===========================================================================
+  // Beat data, one cycle after issue
+  // ===========================================================================
+
+  logic  [HalfCoefs-1:0][CoefWidth-1:0] coef_hi_q;
+  beat_t                                stage_data;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_valid_q <= 1'b0;
+      stage_kind_q  <= BeatCu;
+      stage_tile_q  <= '0;
+      stage_end_q   <= 1'b0;
+      stage_last_q  <= 1'b0;
+      stage_beat_q  <= '0;
+    end else begin
+      stage_valid_q <= emit;
+      if (emit) begin
+        stage_kind_q <= emit_kind;
+        stage_tile_q <= entry.tile;
+        stage_end_q  <= emit_end;
+        stage_last_q <= emit_end && entry.last;
+        case (emit_kind)
+          BeatCtu:    stage_beat_q <= ctu_header;
+          BeatRegion: stage_beat_q <= region_header;
+          default:    stage_beat_q <= cu_beat(blk, entry.region, blk_q);
+        endcase
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (stage_valid_q && (stage_kind_q == BeatCoefLo)) begin
+      coef_hi_q <= rd_rsp_i.data[LaneSamples-1:HalfCoefs];
+    end
+  end
+
+  always_comb begin
+    case (stage_kind_q)
+      BeatCoefLo: stage_data = rd_rsp_i.data[HalfCoefs-1:0];
+      BeatCoefHi: stage_data = coef_hi_q;
+      default:    stage_data = stage_beat_q;
+    endcase
+  end
+
+  // The region store is no longer read once the last beat is formed
+  assign done_o = stage_valid_q && stage_end_q;
+
+  // ===========================================================================
+  // Output
+  // ===========================================================================
+
+  out_beat_t out_in;
+  out_beat_t out_head;
+  logic      out_valid;
+  logic      out_ready;
+
+  assign out_in.data  = stage_data;
+  assign out_in.last  = stage_last_q;
+  assign out_in.dest  = stage_tile_q;
+  assign out_in.first = (stage_kind_q == BeatCtu);
 
   dy_fifo #(
       .data_t(out_beat_t),
@@ -455,7 +532,7 @@ module dy_pack_syn
   ) u_out_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (out_push),
+      .in_valid_i (stage_valid_q),
       .in_ready_o (out_ready),
       .in_data_i  (out_in),
       .out_valid_o(out_valid),
@@ -475,25 +552,33 @@ module dy_pack_syn
 
 `ifndef SYNTHESIS
   a_out_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) out_push |-> out_ready);
-  a_header_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stage_valid_q |-> out_ready);
+  a_read_wanted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_grant_i |-> rd_want_o);
+  a_region_ends :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                                     |header_push |-> |(header_push & header_ready));
-  a_end_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) |end_push |-> |(end_push & end_ready));
-  a_header_ready :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_header |-> header_valid[read_tile]);
-  a_one_access :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(wr_valid_i && ram_re));
-  a_read_in_count :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) read_fire |-> (count_q[read_tile] != '0));
-  a_no_overflow :
+                                   (state_q == StBlock) && (blk_q == 4'd15) |-> origin);
+  a_walk_has_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (state_q != StIdle) |-> entry_valid);
+  a_ctu_first :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                                     wr_valid_i |-> (count_q[wr_tile_i] < count_t'(SpillDepth)));
+                                   emit && (emit_kind == BeatCtu) |-> entry.first);
+  a_hi_follows_lo :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                                   stage_valid_q && (stage_kind_q == BeatCoefHi) |->
+                                   $past(
+      stage_kind_q
+  ) == BeatCoefLo);
+  a_region_pic :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) region_fire_i |-> region_i.blk[0].in_pic);
+  a_fire_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) region_fire_i |-> region_ready_o);
+  a_load_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) load_start |-> !load_busy_q && !fill_q);
   a_tvalid_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                                     syn_req_o.tvalid && !syn_rsp_i.tready |=>
-                                     syn_req_o.tvalid && $stable(
+                                   syn_req_o.tvalid && !syn_rsp_i.tready |=>
+                                   syn_req_o.tvalid && $stable(
       syn_req_o.tdata
   ) && $stable(
       syn_req_o.tlast

@@ -5,9 +5,11 @@
 module dy_packer
   import dy_pkg::*;
 #(
-    parameter dy_cfg_t Cfg        = DyCfg10bit,
-    parameter type     axis_req_t = dy_axis_req_t,
-    parameter type     axis_rsp_t = dy_axis_rsp_t
+    parameter  dy_cfg_t     Cfg           = DyCfg10bit,
+    parameter  type         axis_req_t    = dy_axis_req_t,
+    parameter  type         axis_rsp_t    = dy_axis_rsp_t,
+    // CTU rows of a tile, 0 to 64
+    localparam int unsigned RowCountWidth = CtuCoordWidth + 1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -34,7 +36,8 @@ module dy_packer
     output axis_req_t rec_req_o,
     input  axis_rsp_t rec_rsp_i,
 
-    output logic job_done_o
+    output logic [NumTiles-1:0][RowCountWidth-1:0] rows_done_o,
+    output logic                                   job_done_o
 );
 
   // ===========================================================================
@@ -46,14 +49,16 @@ module dy_packer
   localparam int unsigned MaxRegions    = 2 * NumTiles;
   localparam int unsigned PendingWidth  = $clog2(MaxRegions + 1);
   localparam int unsigned CtuCountWidth = 13;
+  localparam int unsigned ColCountWidth = 7;
+  localparam int unsigned NumStreams    = 2;
+  localparam int unsigned StreamSyn     = 0;
+  localparam int unsigned StreamRec     = 1;
   // verilog_format: on
-
-  // The syntax of up to three regions waits for the CTU's last region, whose
-  // split flags go into the CTU header. 208 beats per region at most.
-  localparam int unsigned SpillDepth = 1024;
 
   typedef logic [PendingWidth-1:0] pending_t;
   typedef logic [CtuCountWidth-1:0] ctu_count_t;
+  typedef logic [ColCountWidth-1:0] col_count_t;
+  typedef logic [RowCountWidth-1:0] row_count_t;
 
   typedef struct packed {
     dy_tile_t tile;
@@ -64,103 +69,67 @@ module dy_packer
   // Region intake
   // ===========================================================================
 
-  logic                copy_ready;
-  logic                rec_ready;
-  logic                free_ready;
-  logic [NumTiles-1:0] header_room;
-  logic [NumTiles-1:0] end_room;
-  logic                region_fire;
+  logic syn_ready;
+  logic rec_ready;
+  logic free_ready;
+  logic region_fire;
 
-  assign out_region_ready_o = copy_ready && rec_ready && free_ready &&
-                              end_room[out_region_i.tile] &&
-                              (header_room[out_region_i.tile] || !out_region_i.last);
-  assign region_fire = out_region_valid_i && out_region_ready_o;
+  assign out_region_ready_o = syn_ready && rec_ready && free_ready;
+  assign region_fire        = out_region_valid_i && out_region_ready_o;
 
   // ===========================================================================
   // Region store read port
   // ===========================================================================
 
-  logic          copy_want;
-  logic          copy_grant;
-  dy_region_rd_t copy_rd;
+  logic          syn_want;
+  logic          syn_grant;
+  dy_region_rd_t syn_rd;
   logic          rec_want;
   logic          rec_grant;
   dy_region_rd_t rec_rd;
-  logic          copy_first_q;
+  logic          syn_first_q;
 
   // Round robin between the two streams on a conflict
-  assign copy_grant = copy_want && (!rec_want || copy_first_q);
-  assign rec_grant  = rec_want && !copy_grant;
+  assign syn_grant = syn_want && (!rec_want || syn_first_q);
+  assign rec_grant = rec_want && !syn_grant;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      copy_first_q <= 1'b0;
-    end else if (copy_want && rec_want) begin
-      copy_first_q <= !copy_first_q;
+      syn_first_q <= 1'b0;
+    end else if (syn_want && rec_want) begin
+      syn_first_q <= !syn_first_q;
     end
   end
 
-  assign region_rd_valid_o = copy_grant || rec_grant;
-  assign region_rd_o       = copy_grant ? copy_rd : rec_rd;
+  assign region_rd_valid_o = syn_grant || rec_grant;
+  assign region_rd_o       = syn_grant ? syn_rd : rec_rd;
 
   // ===========================================================================
-  // Syntax path
+  // Streams
   // ===========================================================================
 
-  logic     [   NumTiles-1:0] spill_space;
-  logic                       wr_valid;
-  dy_tile_t                   wr_tile;
-  logic     [StreamWidth-1:0] wr_data;
-  logic                       wr_end;
-  logic                       wr_last;
-
-  dy_pack_copy u_copy (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .region_valid_i(region_fire),
-      .region_ready_o(copy_ready),
-      .region_i      (out_region_i),
-      .rd_want_o     (copy_want),
-      .rd_o          (copy_rd),
-      .rd_grant_i    (copy_grant),
-      .rd_rsp_i      (region_rd_rsp_i),
-      .space_i       (spill_space),
-      .wr_valid_o    (wr_valid),
-      .wr_tile_o     (wr_tile),
-      .wr_data_o     (wr_data),
-      .wr_end_o      (wr_end),
-      .wr_last_o     (wr_last)
-  );
+  logic syn_done;
+  logic rec_done;
 
   dy_pack_syn #(
       .axis_req_t(axis_req_t),
-      .axis_rsp_t(axis_rsp_t),
-      .SpillDepth(SpillDepth)
+      .axis_rsp_t(axis_rsp_t)
   ) u_syn (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .job_tag_i    (job_i.job_tag),
-      .geom_i       (geom_i),
-      .start_i      (start_i),
-      .region_fire_i(region_fire),
-      .region_i     (out_region_i),
-      .header_room_o(header_room),
-      .end_room_o   (end_room),
-      .wr_valid_i   (wr_valid),
-      .wr_tile_i    (wr_tile),
-      .wr_data_i    (wr_data),
-      .wr_end_i     (wr_end),
-      .wr_last_i    (wr_last),
-      .space_o      (spill_space),
-      .syn_req_o    (syn_req_o),
-      .syn_rsp_i    (syn_rsp_i)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .job_tag_i     (job_i.job_tag),
+      .region_valid_i(out_region_valid_i),
+      .region_fire_i (region_fire),
+      .region_ready_o(syn_ready),
+      .region_i      (out_region_i),
+      .rd_want_o     (syn_want),
+      .rd_o          (syn_rd),
+      .rd_grant_i    (syn_grant),
+      .rd_rsp_i      (region_rd_rsp_i),
+      .done_o        (syn_done),
+      .syn_req_o     (syn_req_o),
+      .syn_rsp_i     (syn_rsp_i)
   );
-
-  // ===========================================================================
-  // Recon path
-  // ===========================================================================
-
-  logic rec_done;
 
   dy_pack_rec #(
       .Cfg       (Cfg),
@@ -190,8 +159,8 @@ module dy_packer
   // Region buffer release
   // ===========================================================================
 
-  // Both paths finish regions in intake order, so a region is released once
-  // each path has finished one more region than has been released
+  // Both streams finish regions in intake order, so a region is released once
+  // each stream has finished one more region than has been released
   free_t                               free_in;
   // Occupancy is not needed, ready covers it
   /* verilator lint_off UNUSEDSIGNAL */
@@ -200,15 +169,13 @@ module dy_packer
   free_t                               free_head;
   logic                                free_valid;
   logic                                free_pop;
-  logic                                copy_done;
-  pending_t                            copy_pending_q;
+  pending_t                            syn_pending_q;
   pending_t                            rec_pending_q;
   logic                                free_valid_q;
   free_t                               free_q;
 
   assign free_in.tile   = out_region_i.tile;
   assign free_in.buffer = out_region_i.buffer;
-  assign copy_done      = wr_valid && wr_end;
 
   dy_fifo #(
       .data_t(free_t),
@@ -225,18 +192,18 @@ module dy_packer
       .count_o    (free_count)
   );
 
-  assign free_pop = free_valid && (copy_pending_q != '0) && (rec_pending_q != '0);
+  assign free_pop = free_valid && (syn_pending_q != '0) && (rec_pending_q != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      copy_pending_q <= '0;
-      rec_pending_q  <= '0;
-      free_valid_q   <= 1'b0;
-      free_q         <= '0;
+      syn_pending_q <= '0;
+      rec_pending_q <= '0;
+      free_valid_q  <= 1'b0;
+      free_q        <= '0;
     end else begin
-      copy_pending_q <= copy_pending_q + pending_t'(copy_done) - pending_t'(free_pop);
-      rec_pending_q  <= rec_pending_q + pending_t'(rec_done) - pending_t'(free_pop);
-      free_valid_q   <= free_pop;
+      syn_pending_q <= syn_pending_q + pending_t'(syn_done) - pending_t'(free_pop);
+      rec_pending_q <= rec_pending_q + pending_t'(rec_done) - pending_t'(free_pop);
+      free_valid_q  <= free_pop;
       if (free_pop) begin
         free_q <= free_head;
       end
@@ -248,6 +215,50 @@ module dy_packer
   assign region_free_buffer_o = free_q.buffer;
 
   // ===========================================================================
+  // Rows sent per tile
+  // ===========================================================================
+
+  logic       [NumStreams-1:0]               ctu_end;
+  dy_tile_t   [NumStreams-1:0]               ctu_end_tile;
+  col_count_t [NumStreams-1:0][NumTiles-1:0] cols_q;
+  row_count_t [NumStreams-1:0][NumTiles-1:0] rows_q;
+
+  assign ctu_end[StreamSyn]      = syn_req_o.tvalid && syn_rsp_i.tready && syn_req_o.tlast;
+  assign ctu_end[StreamRec]      = rec_req_o.tvalid && rec_rsp_i.tready && rec_req_o.tlast;
+  assign ctu_end_tile[StreamSyn] = syn_req_o.tdest;
+  assign ctu_end_tile[StreamRec] = rec_req_o.tdest;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cols_q <= '0;
+      rows_q <= '0;
+    end else if (start_i) begin
+      cols_q <= '0;
+      rows_q <= '0;
+    end else begin
+      for (int s = 0; s < NumStreams; s++) begin
+        for (int t = 0; t < NumTiles; t++) begin
+          if (ctu_end[s] && (ctu_end_tile[s] == dy_tile_t'(t))) begin
+            if (cols_q[s][t] + col_count_t'(1) == geom_i.tile[t].num_cols) begin
+              cols_q[s][t] <= '0;
+              rows_q[s][t] <= rows_q[s][t] + row_count_t'(1);
+            end else begin
+              cols_q[s][t] <= cols_q[s][t] + col_count_t'(1);
+            end
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < NumTiles; t++) begin
+      rows_done_o[t] = (rows_q[StreamSyn][t] < rows_q[StreamRec][t]) ? rows_q[StreamSyn][t] :
+                                                                       rows_q[StreamRec][t];
+    end
+  end
+
+  // ===========================================================================
   // Job completion
   // ===========================================================================
 
@@ -255,14 +266,10 @@ module dy_packer
   ctu_count_t ctu_total_q;
   ctu_count_t syn_ctus_q;
   ctu_count_t rec_ctus_q;
-  logic       syn_ctu_end;
-  logic       rec_ctu_end;
   logic       job_done_q;
   logic       all_sent;
 
-  assign syn_ctu_end = syn_req_o.tvalid && syn_rsp_i.tready && syn_req_o.tlast;
-  assign rec_ctu_end = rec_req_o.tvalid && rec_rsp_i.tready && rec_req_o.tlast;
-  assign all_sent    = (syn_ctus_q == ctu_total_q) && (rec_ctus_q == ctu_total_q);
+  assign all_sent = (syn_ctus_q == ctu_total_q) && (rec_ctus_q == ctu_total_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -279,8 +286,8 @@ module dy_packer
         syn_ctus_q   <= '0;
         rec_ctus_q   <= '0;
       end else if (job_active_q) begin
-        syn_ctus_q <= syn_ctus_q + ctu_count_t'(syn_ctu_end);
-        rec_ctus_q <= rec_ctus_q + ctu_count_t'(rec_ctu_end);
+        syn_ctus_q <= syn_ctus_q + ctu_count_t'(ctu_end[StreamSyn]);
+        rec_ctus_q <= rec_ctus_q + ctu_count_t'(ctu_end[StreamRec]);
         if (all_sent) begin
           job_active_q <= 1'b0;
           job_done_q   <= 1'b1;
@@ -292,23 +299,53 @@ module dy_packer
   assign job_done_o = job_done_q;
 
 `ifndef SYNTHESIS
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  // The quadtree holds a CTU of row r + 2 until rows_done_o shows row r of
+  // every active tile. The packer walks regions in intake order and cannot
+  // hold one back without blocking the others, so the rule is only checked.
+  function automatic logic lead_kept(row_count_t [NumTiles-1:0] rows, dy_ctu_coord_t ctu_y,
+                                     logic [2:0] num_tiles);
+    logic kept;
+    kept = 1'b1;
+    for (int u = 0; u < NumTiles; u++) begin
+      if ((3'(u) < num_tiles) && (32'(rows[u]) + 1 < 32'(ctu_y))) begin
+        kept = 1'b0;
+      end
+    end
+    return kept;
+  endfunction
+
   a_pending_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                                      (copy_pending_q <= pending_t'(MaxRegions)) &&
+                                      (syn_pending_q <= pending_t'(MaxRegions)) &&
                                       (rec_pending_q <= pending_t'(MaxRegions)));
   a_done_has_entry :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (copy_done || rec_done) |-> free_valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (syn_done || rec_done) |-> free_valid);
   a_one_read :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(copy_grant && rec_grant));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(syn_grant && rec_grant));
   a_region_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                                       out_region_valid_i && !out_region_ready_o |=>
                                       out_region_valid_i && $stable(
       out_region_i
   ));
-  a_no_beat_idle :
+  a_syn_lead :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                                      syn_ctu_end || rec_ctu_end |-> job_active_q || start_i);
+                                      syn_req_o.tvalid && syn_req_o.tuser |->
+                                      lead_kept(
+      rows_q[StreamSyn], syn_req_o.tdata[15:10], geom_i.num_tiles
+  ));
+  a_rec_lead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                                      rec_req_o.tvalid && rec_req_o.tuser |->
+                                      lead_kept(
+      rows_q[StreamRec], rec_req_o.tdata[15:10], geom_i.num_tiles
+  ));
+  a_no_beat_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) |ctu_end |-> job_active_q || start_i);
   a_last_ctu_flag :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                                       region_fire && out_region_i.ctu_last |->

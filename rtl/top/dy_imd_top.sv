@@ -48,6 +48,8 @@ module dy_imd_top
   // Channels
   // ===========================================================================
 
+  typedef logic [CtuCoordWidth:0] row_count_t;
+
   // Job and static parameters
   dy_job_t                                                  job;
   dy_pic_geom_t                                             geom;
@@ -130,6 +132,9 @@ module dy_imd_top
   logic                                                     region_rd_valid;
   dy_region_rd_t                                            region_rd;
   dy_region_rd_rsp_t                                        region_rd_rsp;
+
+  // Lead between tiles
+  row_count_t        [    NumTiles-1:0]                     rows_done;
 
   // ===========================================================================
   // Registers
@@ -289,6 +294,7 @@ module dy_imd_top
       .thresh_i             (thresh),
       .lambda_i             (lambda),
       .start_i              (start),
+      .rows_done_i          (rows_done),
       .ctu_valid_i          (ctu_valid),
       .ctu_info_i           (ctu_info),
       .ctu_release_o        (ctu_release),
@@ -356,6 +362,7 @@ module dy_imd_top
       .syn_rsp_i           (syn_rsp_i),
       .rec_req_o           (rec_req),
       .rec_rsp_i           (rec_rsp_i),
+      .rows_done_o         (rows_done),
       .job_done_o          (job_done)
   );
 

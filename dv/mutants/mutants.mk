@@ -1,0 +1,15 @@
+# =============================================================================
+# mutants.mk : deliberate test bugs (mutants) applied to copies of the tree
+# =============================================================================
+
+MUTANT_UNITS ?=
+
+.PHONY: mutants mutant-top-8b mutant-top-10b
+
+# Every row of the table for the listed units, each on its own copy
+mutants:
+	bash dv/mutants/run.sh $(MUTANT_UNITS)
+
+# Test targets named in the table, run inside a mutant's copy
+mutant-top-%: tb-build-%
+	bash dv/scripts/run_tests.sh $(TB_BUILD)/tb_$*/dy_tb_$* dv/mutants/tests_top.list $(TB_BUILD)/mutant_logs_$*
