@@ -90,6 +90,10 @@ rows done                     packer           quadtree           level per tile
 job done                      packer           regs               pulse
 ============================  ===============  =================  =====================
 
+The RDO prediction slot of a luma 16×16 or 32×32 candidate is below R, so the
+8-bit variant has one slot per tile and level, and a chroma slot is 0 (DM) or
+1 (planar).
+
 On rdo data, a TU's recon beats come before its coefficient beats, each in beat
 order, and beats of TUs from the two lanes can interleave.
 

@@ -179,6 +179,28 @@ module dy_rdo
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(lane_data_ready));
   a_one_rsp_pop :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(lane_rsp_ready));
+
+  localparam int unsigned NumRdoCand = Cfg.NumRdoCand;
+  localparam int unsigned NumChromaCand = 2;
+
+  // The prediction buffers hold NumRdoCand RDO slots and two chroma
+  // candidates per tile, so a larger index lands in another entry's words.
+  a_pred_wr_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                                       pred_wr_valid_i && pred_wr_i.kind == PassRdo |->
+                                       int'(pred_wr_i.cand) < NumRdoCand);
+  a_pred_wr_chroma_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                                       pred_wr_valid_i && pred_wr_i.kind == PassChroma |->
+                                       int'(pred_wr_i.cand) < NumChromaCand);
+  a_req_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                                       req_valid_i && req_i.plane == PlaneY && req_large |->
+                                       int'(req_i.pred_slot) < NumRdoCand);
+  a_req_chroma_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                                       req_valid_i && req_i.plane != PlaneY |->
+                                       int'(req_i.pred_slot) < NumChromaCand);
   a_rsp_after_data :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                                        lane_rsp_ready[LaneSmall] |->

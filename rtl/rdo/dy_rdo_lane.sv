@@ -227,8 +227,16 @@ module dy_rdo_lane
 
   assign load_start = job_valid && load_ready && !t1_busy_q[t1_wr_q] &&
                       (side_count_q < SideSlotWidth'(SideSlots));
-  assign col_start = col_ready && t1_full_q[t1_rd_q] && !t2_busy_q[t2_wr_q];
-  assign out_start = out_ready && t2_full_q[t2_rd_q];
+  logic t1_ready;
+  logic t2_ready;
+
+  // A stage may start in the cycle its buffer half fills, because the last
+  // block written is read a cycle later. Output also needs the rate in place.
+  assign t1_ready = t1_full_q[t1_rd_q] || (t1_done && t1_done_half == t1_rd_q);
+  assign t2_ready  = t2_full_q[t2_rd_q] ||
+                     (t2_done && t2_done_half == t2_rd_q && rate_ok_q[t2_rd_q]);
+  assign col_start = col_ready && t1_ready && !t2_busy_q[t2_wr_q];
+  assign out_start = out_ready && t2_ready;
 
   always_comb begin
     load_job           = job_head;

@@ -517,38 +517,33 @@ module dy_rdo_out
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    dy_rdo_rate_t rate;
-    rate = entry_rate_q[final_slot.entry];
-    rsp_o.tile     <= entry_job_q[final_slot.entry].req.tile;
-    rsp_o.plane    <= entry_job_q[final_slot.entry].req.plane;
-    rsp_o.level    <= entry_job_q[final_slot.entry].req.level;
-    rsp_o.x4       <= entry_job_q[final_slot.entry].req.x4;
-    rsp_o.y4       <= entry_job_q[final_slot.entry].req.y4;
-    rsp_o.rdo_cand <= entry_job_q[final_slot.entry].req.rdo_cand;
-    rsp_o.epoch    <= entry_job_q[final_slot.entry].req.epoch;
-    rsp_o.sse      <= sse_final_q;
-    rsp_o.bits     <= rate.bits;
-    rsp_o.cost     <= CostWidth'(sse_final_q) + rate.lambda_term;
-    rsp_o.cbf      <= rate.cbf;
+  // Response pushed straight from the final slot, because the lane FIFO
+  // registers it
+  dy_rdo_rate_t final_rate;
+
+  assign final_rate = entry_rate_q[final_slot.entry];
+
+  always_comb begin
+    rsp_o.tile     = entry_job_q[final_slot.entry].req.tile;
+    rsp_o.plane    = entry_job_q[final_slot.entry].req.plane;
+    rsp_o.level    = entry_job_q[final_slot.entry].req.level;
+    rsp_o.x4       = entry_job_q[final_slot.entry].req.x4;
+    rsp_o.y4       = entry_job_q[final_slot.entry].req.y4;
+    rsp_o.rdo_cand = entry_job_q[final_slot.entry].req.rdo_cand;
+    rsp_o.epoch    = entry_job_q[final_slot.entry].req.epoch;
+    rsp_o.sse      = sse_final_q;
+    rsp_o.bits     = final_rate.bits;
+    rsp_o.cost     = CostWidth'(sse_final_q) + final_rate.lambda_term;
+    rsp_o.cbf      = final_rate.cbf;
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rsp_valid_o <= 1'b0;
-    end else begin
-      rsp_valid_o <= final_slot.valid && final_slot.recon_last;
-    end
-  end
+  assign rsp_valid_o = final_slot.valid && final_slot.recon_last;
+  assign rsp_entry = final_slot.entry;
 
-  always_ff @(posedge clk_i) begin
-    rsp_entry <= final_slot.entry;
-  end
-
-  assign data_end   = push_slot.valid && push_slot.tu_end;
+  assign data_end = push_slot.valid && push_slot.tu_end;
   assign data_entry = push_slot.entry;
 
-  assign rsp_push   = rsp_valid_o;
+  assign rsp_push = rsp_valid_o;
 
 `ifndef SYNTHESIS
   a_start_when_ready :

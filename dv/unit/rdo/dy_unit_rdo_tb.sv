@@ -470,12 +470,19 @@ module dy_unit_rdo_tb;
           default: amplitude = $urandom_range(1 << BitDepth);
         endcase
         issue(dy_tile_t'($urandom_range(3)), dy_plane_e'(sizes[s][0]), sizes[s][1], qp_prime,
-              amplitude, 1'($urandom_range(1)), dy_epoch_t'($urandom_range(3)), accepted);
+              amplitude, rdo_slot(dy_plane_e'(sizes[s][0]), sizes[s][1]),
+              dy_epoch_t'($urandom_range(3)), accepted);
         if (serial || pending.size() > 6) drain();
       end
     end
     drain();
   endtask
+
+  // Luma 16x16 and 32x32 own one prediction slot per RDO candidate only
+  function automatic logic rdo_slot(dy_plane_e plane, int n);
+    if (plane == PlaneY && n >= 16) return 1'($urandom_range(Cfg.NumRdoCand - 1));
+    return 1'($urandom_range(1));
+  endfunction
 
   // A 4x4 behind a 32x32 returns within a few cycles of a 4x4 alone, and
   // ahead of the 32x32
