@@ -9,58 +9,149 @@ The architecture was reviewed against the requirements before design work
 began, and again later from the plan alone. Each finding below was shown with
 a concrete failing case. The fix went into the architecture, the
 specification or the interface document, and every finding names the test or
-run that covers it. The status column says whether that test exists and
-passes on the current design.
+run that covers it. The status column says whether that test exists and what
+it gave on the current design. Test names refer to ``dv/tb/tests.list``
+(``make test``), ``dv/tb/tests_long.list`` (``make test-tb-long``) and the
+unit test lists.
 
 2 Findings
 ==========
 
 The findings are listed in the following table.
 
-======  ========  ============================================  ==========================================  ==========================================  ===============
-ID      Severity  Failing case                                  Fix                                         Test or run                                 Status
-======  ========  ============================================  ==========================================  ==========================================  ===============
-DR-01   high      The bottom CTU row of a 2160-line picture     A forced node has no unsplit candidate and  Pictures with heights and widths that force  see README
-                  has 32×32 nodes that cross the edge. They     resolves split once its present children    nodes (``make test`` partial-CTU cases)
-                  wait for an unsplit cost that never comes.    resolve, without a flag rate.
-DR-02   high      Thresholds that are on but never fire hold    Children are never held. Thresholded        Throughput run with thresholds off and on   not built
-                  children until the unsplit cost is known,     levels' unsplit passes run in the chain     that never fire
-                  which adds about 7,300 cycles per tile-CTU.   class, and firing cancels the subtree.
-DR-03   high      A reset with bursts outstanding lets stale    ARID carries the job tag, beats of other    Reset under traffic with the environment    not built
-                  beats be written as the new picture, and a    tags are dropped, packets start with a      not reset
-                  cut packet merges with the next.              marked header.
-DR-04   high      A 10-bit luma base 0x8000_0010 with stride    Row segments are split into two bursts at   Bases and strides across 4 KB, slave        see README
-                  7,680 puts a 128-byte segment across a 4 KB   a 4 KB boundary.                            assertion on every burst
-                  boundary.
-DR-05   medium    960×540 with four tiles gives a column        The descriptor check rejects it (see        Descriptor check tests                      not built
-                  narrower than the profiles allow.             DR-14 for the corrected rule).
-DR-06   high      An unsplit pass that runs after a child's     Reference sets, modes and candidate lists   Top-level tests bit-exact against the       see README
-                  commit reads the child's mode and samples.    of every level are captured at node open.   model under load from other tiles
-DR-07   high      A child still in the RDO pipeline when its    Per-level epochs, stale results dropped,    Thresholds that fire with children in       not built
-                  parent stops commits over the parent's        the parent's edge copy waits for the        flight, bit-exact against the model
-                  edges.                                        cancelled subtree to drain.
-DR-08   high      A winning 32×32 parent's interior copy is     Copies run from one queue, a region leaves  Flat content under stalled streams,         see README
-                  still running when the region leaves, so      only when its copy count is zero, held      bit-exact against the model
-                  the children's samples are streamed.          sets are double-buffered.
-DR-09   medium    With a QP map of 30 then 34 and CTU n+1's     The packer tracks the predicted QP per      Delta QP changing every CTU with flat       see README
-                  first region uncoded, the deblocker is told   tile and sends each region's CU tree and    regions, header QpY against the model
-                  34 for a region the decoder codes at 30.      per-CU QpY in a recon header beat.
-DR-10   high      A 32×32 TU in a single in-order RDO pipeline  Two RDO lanes, small TUs and large TUs,     RDO unit test of a 4×4 behind a 32×32       see README
-                  delays every tile's 4×4 loop by about 236     results matched by tag.
-                  cycles.
-DR-11   medium    8×8 unsplit passes in the background class    8×8 unsplit passes in the chain class as    Throughput run reports late unsplit costs   not built
-                  deliver their cost 90 to 170 cycles after     one burst, passes of at most 8 cycles.
-                  the last 4×4 child commits.
-DR-12   medium    With 17 CTU columns in four tiles, tile 2     A tile starts row r + 2 only after every    Tile-lead check in the stream sinks on a    not built
-                  runs ahead of tile 3 without bound, and a     tile's row r has left.                      picture with unequal tile widths
-                  deblocker sized for one row of lead
-                  deadlocks the recon stream.
-DR-13   high      Tag 1, reset, tag 2, reset, tag 1: beats      Read data is dropped while no job runs,     Two resets in mid-traffic with tags that    not built
-                  still pending from the first job are taken    and software steps the tag by one per job.  return to an earlier value
-                  as pixels of the third.
-DR-14   medium    A 128×128 picture with one tile column is     The column minimum applies only with two    Descriptor check tests (128×128 one         not built
-                  rejected as narrower than 256 samples.        or more columns and counts whole CTUs.      column, 1000 wide with four columns)
-DR-15   medium    A reset released close to a clock edge       A reset synchronizer at the top drives      Reset-release check in the gate-level run   see README
-                  leaves some control flops in reset one        every unit, and the raw reset pin is
-                  cycle longer than others.                     constrained as asynchronous.
-======  ========  ============================================  ==========================================  ==========================================  ===============
+.. list-table::
+   :header-rows: 1
+   :widths: 6 7 30 27 20 10
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Test or run
+     - Status
+   * - DR-01
+     - high
+     - The bottom CTU row of a 2160-line picture has 32×32 nodes that cross
+       the edge. They wait for an unsplit cost that never comes, and the tile
+       hangs.
+     - A forced node has no unsplit candidate and resolves split once its
+       present children resolve, without a flag rate.
+     - ``dr01_w104``, ``dr01_w104_th``, ``dr01_h112``, ``dr01_h112_th``,
+       ``dr01_w1064``, bit-exact within the watchdog
+     - passes
+   * - DR-02
+     - high
+     - Thresholds that are on but never fire hold children until the unsplit
+       cost is known, which adds about 7,300 cycles per tile-CTU.
+     - Children are never held. Thresholded levels' unsplit passes run in the
+       chain class, and firing cancels the subtree.
+     - ``perf_4k_never`` against ``perf_4k_off``
+     - runs, see README results
+   * - DR-03
+     - high
+     - A reset with bursts outstanding lets stale beats be written as the new
+       picture, and a cut packet merges with the next.
+     - ARID carries the job tag, beats of other tags are dropped, packets
+       start with a marked header holding the tag.
+     - ``reset_midway``, ``reset_twice`` with the AXI slave and sinks not
+       reset
+     - passes
+   * - DR-04
+     - high
+     - A 10-bit luma base 0x8000_0010 with stride 7,680 puts a 128-byte row
+       segment across a 4 KB boundary.
+     - Row segments are split into two bursts at a 4 KB boundary.
+     - ``dr04_cross4k``, and the slave's assertion on every burst
+       (``axi_selftest`` shows it fires)
+     - passes
+   * - DR-05
+     - medium
+     - 960×540 with four tiles gives a column narrower than the profiles
+       allow.
+     - The descriptor check rejects it, with the rule of DR-14.
+     - ``dr05_reject``, ``dr05_accept``
+     - passes
+   * - DR-06
+     - high
+     - An unsplit pass that runs after a child's commit reads the child's
+       mode and samples.
+     - Reference sets, modes and candidate lists of every level are captured
+       at node open.
+     - ``dr06_load`` bit-exact under load from other tiles, and the
+       scheduler's assertion that no pass precedes its open
+     - passes, no directed ordering yet
+   * - DR-07
+     - high
+     - A child still in the RDO pipeline when its parent stops commits over
+       the parent's edges.
+     - Per-level epochs, stale results dropped, the parent's edge copy waits
+       for the cancelled subtree to drain.
+     - ``dr07_fire`` bit-exact, and the assertion that no stale-epoch result
+       reaches a buffer
+     - passes
+   * - DR-08
+     - high
+     - A winning 32×32 parent's interior copy is still running when the
+       region leaves, so the children's samples are streamed.
+     - Copies run from one queue, a region leaves only when its copy count is
+       zero, held sets are double-buffered.
+     - ``dr08_flat_stall`` bit-exact, and the copy-count assertion at
+       hand-off
+     - passes
+   * - DR-09
+     - medium
+     - With a QP map of 30 then 34 and CTU n+1's first region uncoded, the
+       deblocker is told 34 for a region the decoder codes at 30.
+     - The packer tracks the predicted QP per tile and sends each region's CU
+       tree and per-CU QpY in a recon header beat.
+     - ``dr09_qpy``, ``dr09_extremes``
+     - passes
+   * - DR-10
+     - high
+     - A 32×32 TU in a single in-order RDO pipeline delays every tile's 4×4
+       loop by about 236 cycles.
+     - Two RDO lanes, small TUs and large TUs, results matched by tag.
+     - RDO unit test ``dr10``
+     - passes, but a lone 4×4 takes 57 cycles (known issue)
+   * - DR-11
+     - medium
+     - 8×8 unsplit passes in the background class deliver their cost 90 to 170
+       cycles after the last 4×4 child commits.
+     - 8×8 unsplit passes in the chain class as one burst, passes of at most 8
+       cycles.
+     - Throughput run reporting late unsplit costs
+     - not built
+   * - DR-12
+     - medium
+     - With 17 CTU columns in four tiles, tile 2 runs ahead of tile 3 without
+       bound, and a deblocker sized for one row of lead deadlocks the recon
+       stream.
+     - A tile starts row r + 2 only after every tile's row r has left.
+     - ``dr12_lead`` (1032×136, four tiles), checked by the sinks and by
+       assertions in the packer and the quadtree
+     - passes
+   * - DR-13
+     - high
+     - Tag 1, reset, tag 2, reset, tag 1: beats still pending from the first
+       job are taken as pixels of the third.
+     - Read data is dropped while no burst is outstanding, and software steps
+       the tag by one per job.
+     - ``reset_twice``
+     - passes
+   * - DR-14
+     - medium
+     - A 128×128 picture with one tile column is rejected as narrower than
+       256 samples.
+     - The column minimum applies only with two or more columns and counts
+       whole CTUs.
+     - ``dr14_128``, ``dr14_1000``
+     - passes
+   * - DR-15
+     - medium
+     - A reset released close to a clock edge leaves some control flops in
+       reset one cycle longer than others.
+     - A reset synchronizer at the top drives every unit, and the raw reset
+       pin is an asynchronous input in the timing constraints.
+     - Every top-level test runs through the synchronizer; the gate-level
+       reset run is not built
+     - partly covered

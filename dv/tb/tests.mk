@@ -22,6 +22,7 @@ UNIT_RDO_SRC   := rtl/pkg/dy_pkg.sv rtl/rdo/dy_rdo_pkg.sv -y rtl/rdo -y rtl/comm
 # -----------------------------------------------------------------------------
 
 tb-build-%:
+	mkdir -p $(TB_BUILD)
 	$(VERILATOR) $(TB_FLAGS) $(TB_DEFINE_$*) --top-module dy_tb_top \
 	  -f rtl/dy_imd_$*.f -f dv/tb/tb.f -Mdir $(TB_BUILD)/tb_$* -o dy_tb_$*
 
@@ -42,10 +43,12 @@ test-tb-selftest: $(addprefix tb-build-,$(VARIANTS))
 # -----------------------------------------------------------------------------
 
 unit-build-pred-%:
+	mkdir -p $(TB_BUILD)
 	$(VERILATOR) $(TB_FLAGS) $(TB_DEFINE_$*) --top-module dy_unit_pred_tb $(UNIT_PRED_SRC) \
 	  $(TB_MODEL) dv/unit/pred/dy_unit_pred_tb.sv -Mdir $(TB_BUILD)/unit_pred_$* -o dy_unit_pred_$*
 
 unit-build-rdo-%:
+	mkdir -p $(TB_BUILD)
 	$(VERILATOR) $(TB_FLAGS) $(TB_DEFINE_$*) --top-module dy_unit_rdo_tb $(UNIT_RDO_SRC) \
 	  $(TB_MODEL) dv/unit/rdo/dy_unit_rdo_tb.sv -Mdir $(TB_BUILD)/unit_rdo_$* -o dy_unit_rdo_$*
 

@@ -54,17 +54,23 @@ module dy_pred_short
   logic                                                 retire_rmd;
   dy_tile_t                                             acc_tile;
   dy_level_t                                            acc_level;
+  logic                                                 acc_restart;
+  logic                                                 pu_restart;
   dy_satd_t                                             acc_base;
   dy_satd_t  [         1:0]                             acc_value;
 
   assign retire_rmd = retire_valid_q && retire_q.rmd && retire_q.pass.last;
-  assign acc_tile   = block_pass_i.tile;
-  assign acc_level  = block_pass_i.level;
+  assign acc_tile = block_pass_i.tile;
+  assign acc_level = block_pass_i.level;
 
-  // The shortlist clears a slot in the cycle after its last block. Only a
-  // 4x4 pass can land in that cycle, and it overwrites instead of adding.
+  // The first block of a candidate carries its rate and restarts its sum, and
+  // the first block of entry 0 restarts the PU. Sums are not cleared at
+  // retire because an aborted PU never retires and would leave stale sums.
+  assign acc_restart = block_add_rate_i;
+  assign pu_restart = acc_restart && (block_pass_i.cand == '0);
+
   always_comb begin
-    acc_base = block_quad_i ? '0 : acc_q[acc_tile][acc_level][block_pass_i.cand];
+    acc_base = acc_restart ? '0 : acc_q[acc_tile][acc_level][block_pass_i.cand];
     acc_value[0] = acc_base + satd_i[0] + (block_add_rate_i ? SatdWidth'(block_rate_i[0]) : '0);
     acc_value[1] = satd_i[1] + SatdWidth'(block_rate_i[1]);
   end
@@ -73,18 +79,15 @@ module dy_pred_short
     if (!rst_ni) begin
       acc_q     <= '0;
       written_q <= '0;
-    end else begin
-      if (retire_rmd) begin
-        acc_q[retire_q.pass.tile][retire_q.pass.level]     <= '0;
-        written_q[retire_q.pass.tile][retire_q.pass.level] <= '0;
+    end else if (block_valid_i && block_accumulate_i) begin
+      if (pu_restart) begin
+        written_q[acc_tile][acc_level] <= '0;
       end
-      if (block_valid_i && block_accumulate_i) begin
-        acc_q[acc_tile][acc_level][block_pass_i.cand]     <= acc_value[0];
-        written_q[acc_tile][acc_level][block_pass_i.cand] <= 1'b1;
-        if (block_quad_i && block_second_i) begin
-          acc_q[acc_tile][acc_level][block_pass_i.cand+3'd1]     <= acc_value[1];
-          written_q[acc_tile][acc_level][block_pass_i.cand+3'd1] <= 1'b1;
-        end
+      acc_q[acc_tile][acc_level][block_pass_i.cand]     <= acc_value[0];
+      written_q[acc_tile][acc_level][block_pass_i.cand] <= 1'b1;
+      if (block_quad_i && block_second_i) begin
+        acc_q[acc_tile][acc_level][block_pass_i.cand+3'd1]     <= acc_value[1];
+        written_q[acc_tile][acc_level][block_pass_i.cand+3'd1] <= 1'b1;
       end
     end
   end
@@ -189,9 +192,14 @@ module dy_pred_short
     block_valid_i && block_accumulate_i |-> block_pass_i.cand < block_num_i);
   a_shortlist_complete : assert property (@(posedge clk_i) disable iff (!rst_ni)
     retire_rmd |-> written_q[retire_q.pass.tile][retire_q.pass.level] == all_written);
-  a_clear_no_add : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    retire_rmd && block_valid_i && block_accumulate_i && retire_q.pass.tile == acc_tile
-    && retire_q.pass.level == acc_level |-> block_quad_i);
+  a_quad_restarts : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    block_valid_i && block_accumulate_i && block_quad_i |-> acc_restart);
+  a_sum_continues : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    block_valid_i && block_accumulate_i && !acc_restart
+    |-> written_q[acc_tile][acc_level][block_pass_i.cand]);
+  a_pu_in_order : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    block_valid_i && block_accumulate_i && acc_restart && !pu_restart
+    |-> written_q[acc_tile][acc_level][0]);
 `endif
 // verilog_format: on
 

@@ -229,12 +229,15 @@ module dy_unit_pred_tb;
           cycle, value.tile, value.kind, value.level, value.plane, value.cand, value.mode,
           value.strip, value.last);
     end
-    pass_valid <= 1'b0;
     passes_sent++;
     if (serial) wait_idle(passes_sent);
   endtask
 
+  // Valid drops here, not at the end of send_pass: Verilator 5.052 lets a
+  // deassertion win over the next pass's assertion made in the same time step,
+  // which would hide back-to-back passes from the design.
   task automatic wait_idle(int passes);
+    pass_valid <= 1'b0;
     last_progress = cycle;
     while (passes_done < passes && cycle - last_progress < Watchdog) @(posedge clk);
     repeat (40) @(posedge clk);
