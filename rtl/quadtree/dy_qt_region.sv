@@ -96,7 +96,128 @@ module dy_qt_region
   assign chroma_start_o = luma_done_i && (hand_q == HandIdle);
 
   // ===========================================================================
-  // Records and hand-off
+  // Region records
+  // ===========================================================================
+
+  // Records are written through decoded enables with constant indices, because
+  // dynamic indices into the whole array made elaboration very slow. Later
+  // writes below win within a cycle, as they did in one process.
+  logic        nxn_level;
+  logic [15:0] node_mask;
+
+  assign nxn_level = (level_i != Level32) && (level_i != Level16);
+  assign node_mask = 16'(((17'd1 << node_blocks) - 17'd1) << node_blk_i);
+
+  for (genvar buffer = 0; buffer < 2; buffer++) begin : g_buffer
+    logic luma_sel;
+    logic open_we;
+    logic chroma_sel;
+
+    assign luma_sel   = !start_i && (buffer_i == 1'(buffer));
+    assign open_we    = luma_sel && new_i;
+    assign chroma_sel = !start_i && info_we_i && (chroma_buffer_q == 1'(buffer));
+
+    // Region header
+    dy_region_info_t header_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        header_q <= '0;
+      end else begin
+        if (open_we) begin
+          header_q          <= '0;
+          header_q.tile     <= dy_tile_t'(Tile);
+          header_q.buffer   <= 1'(buffer);
+          header_q.ctu_x    <= ctu_i.ctu_x;
+          header_q.ctu_y    <= ctu_i.ctu_y;
+          header_q.qp       <= ctu_i.qp;
+          header_q.region   <= region_i;
+          header_q.first    <= (present_i & earlier) == '0;
+          header_q.last     <= (present_i & later) == '0;
+          header_q.ctu_last <= ctu_i.last && ((present_i & later) == '0);
+        end
+
+        if (luma_sel && split_i) begin
+          if (level_i == Level32) begin
+            header_q.split32 <= 1'b1;
+          end else if (level_i == Level16) begin
+            header_q.split16[node16_i] <= 1'b1;
+          end
+        end
+
+        if (luma_sel && unsplit_i) begin
+          if (level_i == Level32) begin
+            header_q.split32 <= 1'b0;
+            header_q.split16 <= '0;
+          end else if (level_i == Level16) begin
+            header_q.split16[node16_i] <= 1'b0;
+          end
+        end
+      end
+    end
+
+    assign rec_q[buffer] = header_q;
+
+    // Block records
+    for (genvar b = 0; b < 16; b++) begin : g_blk
+      logic         nxn_we;
+      logic         cu_we;
+      logic         chroma_we;
+      dy_blk_info_t blk_info_q;
+
+      assign nxn_we    = luma_sel && split_i && nxn_level && (node_blk_i == 4'(b));
+      assign cu_we     = luma_sel && unsplit_i && node_mask[b];
+      assign chroma_we = chroma_sel && (info_blk_i == 4'(b));
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          blk_info_q <= '0;
+        end else begin
+          if (open_we) begin
+            blk_info_q        <= '0;
+            blk_info_q.in_pic <= in_pic_i[b];
+          end
+
+          // Split outcome, the NxN PUs for an 8x8
+          if (nxn_we) begin
+            blk_info_q.cu_origin    <= 1'b1;
+            blk_info_q.log2_size_m3 <= 2'd0;
+            blk_info_q.part_nxn     <= 1'b1;
+            blk_info_q.luma_mode    <= pu_mode_i;
+            blk_info_q.cbf_luma     <= pu_cbf_i;
+            blk_info_q.mpm_flag     <= pu_flag_i;
+            blk_info_q.mpm_idx      <= pu_idx_i;
+            blk_info_q.rem_mode     <= pu_rem_i;
+          end
+
+          // Unsplit outcome, written over the children
+          if (cu_we) begin
+            blk_info_q.cu_origin    <= (4'(b) == node_blk_i);
+            blk_info_q.log2_size_m3 <= level_i - 2'd1;
+            blk_info_q.part_nxn     <= 1'b0;
+            blk_info_q.luma_mode    <= {18'b0, mode_i};
+            blk_info_q.cbf_luma     <= {3'b0, cbf_i};
+            blk_info_q.mpm_flag     <= {3'b0, mpm_flag_i};
+            blk_info_q.mpm_idx      <= {6'b0, mpm_idx_i};
+            blk_info_q.rem_mode     <= {15'b0, rem_i};
+          end
+
+          // Chroma outcome of one CU
+          if (chroma_we) begin
+            blk_info_q.cbf_cb      <= info_cbf_cb_i;
+            blk_info_q.cbf_cr      <= info_cbf_cr_i;
+            blk_info_q.chroma_ipm  <= info_ipm_i;
+            blk_info_q.chroma_mode <= info_mode_i;
+          end
+        end
+      end
+
+      assign blk_q[buffer][b] = blk_info_q;
+    end
+  end
+
+  // ===========================================================================
+  // Hand-off
   // ===========================================================================
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -106,8 +227,6 @@ module dy_qt_region
       orig_seq_q      <= 1'b0;
       guard_q         <= '0;
       buf_busy_q      <= '0;
-      blk_q           <= '0;
-      rec_q           <= '0;
     end else if (start_i) begin
       hand_q     <= HandIdle;
       orig_seq_q <= 1'b0;
@@ -118,71 +237,8 @@ module dy_qt_region
         guard_q <= guard_q - 2'd1;
       end
 
-      // New region
       if (new_i) begin
         buf_busy_q[buffer_i] <= 1'b1;
-        for (int b = 0; b < 16; b++) begin
-          blk_q[buffer_i][b]        <= '0;
-          blk_q[buffer_i][b].in_pic <= in_pic_i[b];
-        end
-        rec_q[buffer_i]          <= '0;
-        rec_q[buffer_i].tile     <= dy_tile_t'(Tile);
-        rec_q[buffer_i].buffer   <= buffer_i;
-        rec_q[buffer_i].ctu_x    <= ctu_i.ctu_x;
-        rec_q[buffer_i].ctu_y    <= ctu_i.ctu_y;
-        rec_q[buffer_i].qp       <= ctu_i.qp;
-        rec_q[buffer_i].region   <= region_i;
-        rec_q[buffer_i].first    <= (present_i & earlier) == '0;
-        rec_q[buffer_i].last     <= (present_i & later) == '0;
-        rec_q[buffer_i].ctu_last <= ctu_i.last && ((present_i & later) == '0);
-      end
-
-      // Split outcome, the NxN PUs for an 8x8
-      if (split_i) begin
-        if (level_i == Level32) begin
-          rec_q[buffer_i].split32 <= 1'b1;
-        end else if (level_i == Level16) begin
-          rec_q[buffer_i].split16[node16_i] <= 1'b1;
-        end else begin
-          blk_q[buffer_i][node_blk_i].cu_origin    <= 1'b1;
-          blk_q[buffer_i][node_blk_i].log2_size_m3 <= 2'd0;
-          blk_q[buffer_i][node_blk_i].part_nxn     <= 1'b1;
-          blk_q[buffer_i][node_blk_i].luma_mode    <= pu_mode_i;
-          blk_q[buffer_i][node_blk_i].cbf_luma     <= pu_cbf_i;
-          blk_q[buffer_i][node_blk_i].mpm_flag     <= pu_flag_i;
-          blk_q[buffer_i][node_blk_i].mpm_idx      <= pu_idx_i;
-          blk_q[buffer_i][node_blk_i].rem_mode     <= pu_rem_i;
-        end
-      end
-
-      // Unsplit outcome, written over the children
-      if (unsplit_i) begin
-        for (int b = 0; b < 16; b++) begin
-          if ((5'(b) >= 5'(node_blk_i)) && (5'(b) < 5'(node_blk_i) + node_blocks)) begin
-            blk_q[buffer_i][b].cu_origin    <= (4'(b) == node_blk_i);
-            blk_q[buffer_i][b].log2_size_m3 <= level_i - 2'd1;
-            blk_q[buffer_i][b].part_nxn     <= 1'b0;
-            blk_q[buffer_i][b].luma_mode    <= {18'b0, mode_i};
-            blk_q[buffer_i][b].cbf_luma     <= {3'b0, cbf_i};
-            blk_q[buffer_i][b].mpm_flag     <= {3'b0, mpm_flag_i};
-            blk_q[buffer_i][b].mpm_idx      <= {6'b0, mpm_idx_i};
-            blk_q[buffer_i][b].rem_mode     <= {15'b0, rem_i};
-          end
-        end
-        if (level_i == Level32) begin
-          rec_q[buffer_i].split32 <= 1'b0;
-          rec_q[buffer_i].split16 <= '0;
-        end else if (level_i == Level16) begin
-          rec_q[buffer_i].split16[node16_i] <= 1'b0;
-        end
-      end
-
-      // Chroma outcome of one CU
-      if (info_we_i) begin
-        blk_q[chroma_buffer_q][info_blk_i].cbf_cb      <= info_cbf_cb_i;
-        blk_q[chroma_buffer_q][info_blk_i].cbf_cr      <= info_cbf_cr_i;
-        blk_q[chroma_buffer_q][info_blk_i].chroma_ipm  <= info_ipm_i;
-        blk_q[chroma_buffer_q][info_blk_i].chroma_mode <= info_mode_i;
       end
 
       // Chroma, copies, then the packer

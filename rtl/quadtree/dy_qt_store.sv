@@ -5,6 +5,7 @@
 module dy_qt_store
   import dy_pkg::*;
 #(
+    parameter  dy_cfg_t     Cfg        = DyCfg10bit,
     parameter  int unsigned CopyDepth  = 8,
     localparam int unsigned CountWidth = 8
 ) (
@@ -50,11 +51,18 @@ module dy_qt_store
   // Layout
   // ===========================================================================
 
-  // Held set ids: luma {0, level, cand, bank}, chroma {1, 00, cand, plane Cr}
+  // Held set ids: luma {0, level, cand, bank}, chroma {1, 00, cand, plane Cr}.
+  // Luma keeps one set per RDO candidate and bank (one bank at 32x32), and
+  // chroma always tries two candidates.
+  localparam int unsigned NumCand = Cfg.NumRdoCand;
   localparam int unsigned NumBanks = 4;
   localparam int unsigned QuadWidth = 4 * SampleWidth;
   localparam int unsigned CoefWords = LaneSamples * CoefWidth;
-  localparam int unsigned HeldDepth = 276;
+  localparam int unsigned Luma16Base = 64 * NumCand;
+  localparam int unsigned Luma8Base = Luma16Base + 32 * NumCand;
+  localparam int unsigned Luma4Base = Luma8Base + 8 * NumCand;
+  localparam int unsigned ChromaBase = Luma4Base + 2 * NumCand;
+  localparam int unsigned HeldDepth = ChromaBase + 64;
   localparam int unsigned FinalDepth = 192;
   localparam int unsigned BufferWords = 96;
   localparam int unsigned CbBase = 64;
@@ -71,14 +79,32 @@ module dy_qt_store
     logic [1:0] pair;
     pair = set[1:0];
     if (set[4]) begin
-      return held_addr_t'(212 + 16 * int'(pair));
+      return held_addr_t'(ChromaBase + 16 * int'(pair));
     end
     case (set[3:2])
       2'd3:    return held_addr_t'(64 * int'(set[1]));
-      2'd2:    return held_addr_t'(128 + 16 * int'(pair));
-      2'd1:    return held_addr_t'(192 + 4 * int'(pair));
-      default: return held_addr_t'(208 + int'(pair));
+      2'd2:    return held_addr_t'(Luma16Base + 16 * int'(pair));
+      2'd1:    return held_addr_t'(Luma8Base + 4 * int'(pair));
+      default: return held_addr_t'(Luma4Base + int'(pair));
     endcase
+  endfunction
+
+  // Edge samples kept per set, as wide as the largest block the set holds
+  function automatic int unsigned edge_span(int unsigned set);
+    if (set >= 16) begin
+      return RegionSize / 2;
+    end
+    return 4 << (set >> 2);
+  endfunction
+
+  function automatic bit set_used(int unsigned set);
+    if (set >= 16) begin
+      return 1'b1;
+    end
+    if (((set >> 2) == 3) && ((set & 1) != 0)) begin
+      return 1'b0;
+    end
+    return ((set >> 1) & 1) < NumCand;
   endfunction
 
   // Row and 4-sample column of quad i of a 16-sample beat, block raster order
@@ -169,8 +195,8 @@ module dy_qt_store
   // Edge capture
   // ===========================================================================
 
-  dy_sample_t [    NumSets-1:0][RegionSize-1:0] bottom_q;
-  dy_sample_t [    NumSets-1:0][RegionSize-1:0] right_q;
+  dy_sample_t [    NumSets-1:0][RegionSize-1:0] set_bottom;
+  dy_sample_t [    NumSets-1:0][RegionSize-1:0] set_right;
   logic       [ RegionSize-1:0]                 bottom_we;
   dy_sample_t [ RegionSize-1:0]                 bottom_val;
   logic       [ RegionSize-1:0]                 right_we;
@@ -229,22 +255,41 @@ module dy_qt_store
     endcase
   end
 
-  // Edge samples are data and are never read before a job writes them
-  always_ff @(posedge clk_i) begin
-    if (data_we_i && !data_i.is_coef) begin
-      for (int s = 0; s < RegionSize; s++) begin
-        if (bottom_we[s]) begin
-          bottom_q[data_set_i][s] <= bottom_val[s];
-        end
-        if (right_we[s]) begin
-          right_q[data_set_i][s] <= right_val[s];
+  // Edge samples are data and are never read before a job writes them. Samples
+  // past the span of a set read as zero, and no commit uses them.
+  for (genvar set = 0; set < NumSets; set++) begin : g_edge
+    localparam int unsigned Span = edge_span(set);
+
+    if (set_used(set)) begin : g_used
+      logic                  set_we;
+      dy_sample_t [Span-1:0] bottom_q;
+      dy_sample_t [Span-1:0] right_q;
+
+      assign set_we = data_we_i && !data_i.is_coef && (data_set_i == 5'(set));
+
+      always_ff @(posedge clk_i) begin
+        if (set_we) begin
+          for (int s = 0; s < Span; s++) begin
+            if (bottom_we[s]) begin
+              bottom_q[s] <= bottom_val[s];
+            end
+            if (right_we[s]) begin
+              right_q[s] <= right_val[s];
+            end
+          end
         end
       end
+
+      assign set_bottom[set] = (RegionSize * SampleWidth)'(bottom_q);
+      assign set_right[set]  = (RegionSize * SampleWidth)'(right_q);
+    end else begin : g_unused
+      assign set_bottom[set] = '0;
+      assign set_right[set]  = '0;
     end
   end
 
-  assign edge_bottom_o = bottom_q[edge_set_i];
-  assign edge_right_o  = right_q[edge_set_i];
+  assign edge_bottom_o = set_bottom[edge_set_i];
+  assign edge_right_o  = set_right[edge_set_i];
 
   // ===========================================================================
   // Copy queue
@@ -545,6 +590,21 @@ module dy_qt_store
 
   a_queue_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(queue_count) <= CopyDepth);
+
+  // Writes land only in kept sets and never pass their edge span
+  logic write_kept;
+  logic write_fits;
+  logic copy_kept;
+
+  assign write_kept = set_used(32'(data_set_i));
+  assign write_fits = (4 << data_i.level) <= edge_span(32'(data_set_i));
+  assign copy_kept  = set_used(32'(copy_set_i));
+
+  a_write_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) data_we_i |-> write_kept && write_fits);
+
+  a_copy_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) copy_valid_i |-> copy_kept);
 `endif
 
 endmodule

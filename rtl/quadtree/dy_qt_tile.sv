@@ -5,19 +5,21 @@
 module dy_qt_tile
   import dy_pkg::*;
 #(
-    parameter  dy_cfg_t     Cfg    = DyCfg10bit,
-    parameter  int unsigned Tile   = 0,
-    localparam int unsigned NumReq = 5
+    parameter  dy_cfg_t     Cfg           = DyCfg10bit,
+    parameter  int unsigned Tile          = 0,
+    localparam int unsigned NumReq        = 5,
+    localparam int unsigned RowCountWidth = CtuCoordWidth + 1
 ) (
     input logic clk_i,
     input logic rst_ni,
 
-    input logic                                start_i,
-    input dy_pic_dim_t                         width_i,
-    input dy_pic_dim_t                         height_i,
-    input dy_weights_t                         weights_i,
-    input dy_thresh_set_t                      thresh_i,
-    input dy_lambda_entry_t [NumQpEntries-1:0] lambda_i,
+    input logic                                 start_i,
+    input logic             [RowCountWidth-1:0] lead_rows_i,
+    input dy_pic_dim_t                          width_i,
+    input dy_pic_dim_t                          height_i,
+    input dy_weights_t                          weights_i,
+    input dy_thresh_set_t                       thresh_i,
+    input dy_lambda_entry_t [ NumQpEntries-1:0] lambda_i,
 
     // Original stores
     input  logic         ctu_valid_i,
@@ -136,6 +138,17 @@ module dy_qt_tile
     end
     return (int'(qp) > 51) ? 51 : int'(qp);
   endfunction
+
+  // ===========================================================================
+  // Lead between tiles
+  // ===========================================================================
+
+  typedef logic [RowCountWidth:0] lead_t;
+
+  logic lead_ok;
+
+  // Row r + 2 waits until the slowest active tile has sent row r
+  assign lead_ok = (lead_t'(ctu_info_i.ctu_y) <= (lead_t'(lead_rows_i) + lead_t'(1)));
 
   // ===========================================================================
   // Geometry
@@ -445,7 +458,9 @@ module dy_qt_tile
 
   assign chroma_copy_ready = copy_ready && !chain_copy_valid;
 
-  dy_qt_store u_store (
+  dy_qt_store #(
+      .Cfg(Cfg)
+  ) u_store (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .data_we_i    (data_we),
@@ -683,7 +698,7 @@ module dy_qt_tile
       case (state_q)
         // The fetch needs a few cycles after a release to present the next CTU
         StCtuWait: begin
-          if (ctu_valid_i && (ctu_guard_q == '0)) begin
+          if (ctu_valid_i && (ctu_guard_q == '0) && lead_ok) begin
             info_q            <= ctu_info_i;
             ctx_q.valid       <= 1'b1;
             ctx_q.ctu_x       <= ctu_info_i.ctu_x;

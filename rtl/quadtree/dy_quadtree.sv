@@ -5,12 +5,13 @@
 module dy_quadtree
   import dy_pkg::*;
 #(
-    parameter dy_cfg_t Cfg = DyCfg10bit
+    parameter  dy_cfg_t     Cfg           = DyCfg10bit,
+    localparam int unsigned RowCountWidth = CtuCoordWidth + 1
 ) (
     input logic clk_i,
     input logic rst_ni,
 
-    // Only the picture size is needed, tiles arrive through the fetch
+    // Only the picture size and the tile counts are needed
     /* verilator lint_off UNUSEDSIGNAL */
     input dy_job_t                             job_i,
     input dy_pic_geom_t                        geom_i,
@@ -19,6 +20,9 @@ module dy_quadtree
     input dy_thresh_set_t                      thresh_i,
     input dy_lambda_entry_t [NumQpEntries-1:0] lambda_i,
     input logic                                start_i,
+
+    // Complete CTU rows per tile on both output streams
+    input logic [NumTiles-1:0][RowCountWidth-1:0] rows_done_i,
 
     // Original stores
     input  logic         [NumTiles-1:0] ctu_valid_i,
@@ -71,6 +75,38 @@ module dy_quadtree
 
   localparam int unsigned NumReq = 5;
 
+  typedef logic [RowCountWidth-1:0] row_count_t;
+
+  // ===========================================================================
+  // Lead between tiles
+  // ===========================================================================
+
+  logic       [NumTiles-1:0] tile_active;
+  row_count_t                lead_rows;
+  row_count_t                lead_rows_q;
+
+  // The slowest active tile sets the lead. The minimum is registered because
+  // rows_done_i only grows within a job, so a value one cycle old is safe.
+  always_comb begin
+    lead_rows = '1;
+    for (int t = 0; t < NumTiles; t++) begin
+      tile_active[t] = (3'(t) < geom_i.num_tiles) && (geom_i.tile[t].num_cols != '0);
+      if (tile_active[t] && (rows_done_i[t] < lead_rows)) begin
+        lead_rows = rows_done_i[t];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lead_rows_q <= '0;
+    end else if (start_i) begin
+      lead_rows_q <= '0;
+    end else begin
+      lead_rows_q <= lead_rows;
+    end
+  end
+
   // ===========================================================================
   // Tile contexts
   // ===========================================================================
@@ -103,6 +139,7 @@ module dy_quadtree
         .clk_i                (clk_i),
         .rst_ni               (rst_ni),
         .start_i              (start_i),
+        .lead_rows_i          (lead_rows_q),
         .width_i              (job_i.width),
         .height_i             (job_i.height),
         .weights_i            (weights_i),
@@ -247,6 +284,34 @@ module dy_quadtree
   );
 
 `ifndef SYNTHESIS
+  // A CTU of row r + 2 starts only once every active tile has sent row r
+  logic       [NumTiles-1:0] lead_kept;
+  row_count_t [NumTiles-1:0] rows_past_q;
+
+  always_comb begin
+    for (int t = 0; t < NumTiles; t++) begin
+      lead_kept[t] = 1'b1;
+      for (int u = 0; u < NumTiles; u++) begin
+        if (tile_active[u] && ((32'(rows_done_i[u]) + 1) < 32'(ctu_ctx_o[t].ctu_y))) begin
+          lead_kept[t] = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    rows_past_q <= rows_done_i;
+  end
+
+  for (genvar t = 0; t < NumTiles; t++) begin : g_lead_check
+    a_tile_lead :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) ctu_start_o[t] |-> lead_kept[t]);
+
+    a_rows_grow :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !start_i |=> (rows_done_i[t] >= rows_past_q[t]));
+  end
+
   a_rdo_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     rdo_req_valid_o && !rdo_req_ready_i |=> rdo_req_valid_o && $stable(
