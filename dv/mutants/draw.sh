@@ -12,21 +12,21 @@ count=$1
 shift
 seed_file=$(mktemp)
 trap 'rm -f "$seed_file"' EXIT
-yes deyang-imd-mutants | head -c 1048576 > "$seed_file"
+head -c 1048576 < <(yes deyang-imd-mutants) > "$seed_file"
 
-# Fixed operator list, in priority order: pattern, replacement
+# Fixed operator list, in priority order: pattern@replacement
 operators=(
-  ' == |' != '
-  ' != |' == '
-  ' && |' || '
-  ' || |' && '
-  ' + |' - '
-  ' - |' + '
-  ' < | <= '
-  ' > | >= '
-  ' >= | > '
-  "1'b1|1'b0"
-  "1'b0|1'b1"
+  " == @ != "
+  " != @ == "
+  " && @ || "
+  " || @ && "
+  " + @ - "
+  " - @ + "
+  " < @ <= "
+  " > @ >= "
+  " >= @ > "
+  "1'b1@1'b0"
+  "1'b0@1'b1"
 )
 
 # Candidate lines: code, not comments, declarations or assertions
@@ -41,8 +41,8 @@ for file in "$@"; do
   ' "$file"
 done | shuf -n "$count" --random-source="$seed_file" | while IFS=$'\t' read -r file line text; do
   for entry in "${operators[@]}"; do
-    old=${entry%%|*}
-    new=${entry#*|}
+    old=${entry%%@*}
+    new=${entry#*@}
     if [[ "$text" == *"$old"* ]]; then
       mutated=${text/"$old"/"$new"}
       printf '%s\t%s\t%s\t%s\n' "$file" "$line" "$(echo "$text" | sed 's/^\s*//')" "$(echo "$mutated" | sed 's/^\s*//')"
