@@ -39,6 +39,7 @@ elab-%:
 # -----------------------------------------------------------------------------
 
 include dv/tests.mk
+include syn/synth.mk
 
 clean:
 	rm -rf $(BUILD)

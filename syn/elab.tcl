@@ -5,7 +5,7 @@
 set variant $::env(VARIANT)
 set top     dy_imd_$variant
 
-yosys read_slang -D SYNTHESIS --top $top -f rtl/$top.f
+yosys read_slang -D SYNTHESIS --keep-hierarchy --top $top -f rtl/$top.f {*}[glob syn/models/*.sv]
 yosys hierarchy -check -top $top
 yosys proc
 yosys opt_clean

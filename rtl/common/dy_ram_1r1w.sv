@@ -3,19 +3,19 @@
 // =============================================================================
 
 module dy_ram_1r1w #(
-  parameter int unsigned Depth     = 64,
-  parameter int unsigned Width     = 64,
-  localparam int unsigned AddrWidth = (Depth > 1) ? $clog2(Depth) : 1
+    parameter  int unsigned Depth     = 64,
+    parameter  int unsigned Width     = 64,
+    localparam int unsigned AddrWidth = (Depth > 1) ? $clog2(Depth) : 1
 ) (
-  input  logic                 clk_i,
+    input logic clk_i,
 
-  input  logic                 we_i,
-  input  logic [AddrWidth-1:0] waddr_i,
-  input  logic [Width-1:0]     wdata_i,
+    input logic                 we_i,
+    input logic [AddrWidth-1:0] waddr_i,
+    input logic [    Width-1:0] wdata_i,
 
-  input  logic                 re_i,
-  input  logic [AddrWidth-1:0] raddr_i,
-  output logic [Width-1:0]     rdata_o
+    input  logic                 re_i,
+    input  logic [AddrWidth-1:0] raddr_i,
+    output logic [    Width-1:0] rdata_o
 );
 
   // ===========================================================================
@@ -44,21 +44,29 @@ module dy_ram_1r1w #(
 
   // Smallest footprint, ties to the shape with fewer macros
   function automatic int unsigned tiled_count(int unsigned macro_depth, int unsigned macro_width);
-    return ((Depth + macro_depth - 1) / macro_depth) * ((Width + macro_width - 1) / macro_width);
+    int unsigned rows;
+    int unsigned cols;
+    rows = (Depth + macro_depth - 1) / macro_depth;
+    cols = (Width + macro_width - 1) / macro_width;
+    return rows * cols;
   endfunction
 
   function automatic int unsigned smallest_shape();
     int unsigned best;
-    int unsigned area;
+    int unsigned best_count;
     int unsigned best_area;
-    best      = 0;
-    best_area = tiled_count(ShapeDepth[0], ShapeWidth[0]) * ShapeArea[0];
+    int unsigned count;
+    int unsigned area;
+    best       = 0;
+    best_count = tiled_count(ShapeDepth[0], ShapeWidth[0]);
+    best_area  = best_count * ShapeArea[0];
     for (int unsigned shape = 1; shape < NumShapes; shape++) begin
-      area = tiled_count(ShapeDepth[shape], ShapeWidth[shape]) * ShapeArea[shape];
-      if ((area < best_area) ||
-          ((area == best_area) && (tiled_count(ShapeDepth[shape], ShapeWidth[shape]) < tiled_count(ShapeDepth[best], ShapeWidth[best])))) begin
-        best      = shape;
-        best_area = area;
+      count = tiled_count(ShapeDepth[shape], ShapeWidth[shape]);
+      area  = count * ShapeArea[shape];
+      if ((area < best_area) || ((area == best_area) && (count < best_count))) begin
+        best       = shape;
+        best_count = count;
+        best_area  = area;
       end
     end
     return best;
@@ -80,23 +88,23 @@ module dy_ram_1r1w #(
   if (UseMacro) begin : g_macro
 `ifdef SYNTHESIS
 
-    logic [FullAddrWidth-1:0]                     waddr_full;
-    logic [FullAddrWidth-1:0]                     raddr_full;
-    logic [RowWidth-1:0]                          wrow;
-    logic [RowWidth-1:0]                          rrow;
-    logic [RowWidth-1:0]                          rrow_q;
-    logic [Cols*MacroWidth-1:0]              wdata_pad;
-    logic [Rows-1:0][Cols*MacroWidth-1:0]    rdata_macro;
-    logic [Cols*MacroWidth-1:0]              rdata_pad;
+    logic [  FullAddrWidth-1:0]                      waddr_full;
+    logic [  FullAddrWidth-1:0]                      raddr_full;
+    logic [       RowWidth-1:0]                      wrow;
+    logic [       RowWidth-1:0]                      rrow;
+    logic [       RowWidth-1:0]                      rrow_q;
+    logic [Cols*MacroWidth-1:0]                      wdata_pad;
+    logic [           Rows-1:0][Cols*MacroWidth-1:0] rdata_macro;
+    logic [Cols*MacroWidth-1:0]                      rdata_pad;
 
     // Address split
     always_comb begin
-      waddr_full                 = '0;
-      waddr_full[AddrWidth-1:0]  = waddr_i;
-      raddr_full                 = '0;
-      raddr_full[AddrWidth-1:0]  = raddr_i;
-      wdata_pad                  = '0;
-      wdata_pad[Width-1:0]       = wdata_i;
+      waddr_full                = '0;
+      waddr_full[AddrWidth-1:0] = waddr_i;
+      raddr_full                = '0;
+      raddr_full[AddrWidth-1:0] = raddr_i;
+      wdata_pad                 = '0;
+      wdata_pad[Width-1:0]      = wdata_i;
     end
 
     assign wrow = waddr_full[FullAddrWidth-1:MacroAddrWidth];
@@ -113,39 +121,39 @@ module dy_ram_1r1w #(
       for (genvar col = 0; col < Cols; col++) begin : g_col
         if (Shape == ShapeRf128x64) begin : g_rf128x64
           fakeregfile_128x64 u_macro (
-            .wclk     (clk_i),
-            .wen_in   (row_we),
-            .waddr_in (waddr_full[MacroAddrWidth-1:0]),
-            .wdata_in (wdata_pad[col*MacroWidth+:MacroWidth]),
-            .wmask_in ({MacroWidth{1'b1}}),
-            .rclk     (clk_i),
-            .ren_in   (row_re),
-            .raddr_in (raddr_full[MacroAddrWidth-1:0]),
-            .rdata_out(rdata_macro[row][col*MacroWidth+:MacroWidth])
+              .wclk     (clk_i),
+              .wen_in   (row_we),
+              .waddr_in (waddr_full[MacroAddrWidth-1:0]),
+              .wdata_in (wdata_pad[col*MacroWidth+:MacroWidth]),
+              .wmask_in ({MacroWidth{1'b1}}),
+              .rclk     (clk_i),
+              .ren_in   (row_re),
+              .raddr_in (raddr_full[MacroAddrWidth-1:0]),
+              .rdata_out(rdata_macro[row][col*MacroWidth+:MacroWidth])
           );
         end else if (Shape == ShapeRf64x64) begin : g_rf64x64
           fakeregfile_64x64 u_macro (
-            .wclk     (clk_i),
-            .wen_in   (row_we),
-            .waddr_in (waddr_full[MacroAddrWidth-1:0]),
-            .wdata_in (wdata_pad[col*MacroWidth+:MacroWidth]),
-            .wmask_in ({MacroWidth{1'b1}}),
-            .rclk     (clk_i),
-            .ren_in   (row_re),
-            .raddr_in (raddr_full[MacroAddrWidth-1:0]),
-            .rdata_out(rdata_macro[row][col*MacroWidth+:MacroWidth])
+              .wclk     (clk_i),
+              .wen_in   (row_we),
+              .waddr_in (waddr_full[MacroAddrWidth-1:0]),
+              .wdata_in (wdata_pad[col*MacroWidth+:MacroWidth]),
+              .wmask_in ({MacroWidth{1'b1}}),
+              .rclk     (clk_i),
+              .ren_in   (row_re),
+              .raddr_in (raddr_full[MacroAddrWidth-1:0]),
+              .rdata_out(rdata_macro[row][col*MacroWidth+:MacroWidth])
           );
         end else if (Shape == ShapeRf32x46) begin : g_rf32x46
           fakeregfile_32x46 u_macro (
-            .wclk     (clk_i),
-            .wen_in   (row_we),
-            .waddr_in (waddr_full[MacroAddrWidth-1:0]),
-            .wdata_in (wdata_pad[col*MacroWidth+:MacroWidth]),
-            .wmask_in ({MacroWidth{1'b1}}),
-            .rclk     (clk_i),
-            .ren_in   (row_re),
-            .raddr_in (raddr_full[MacroAddrWidth-1:0]),
-            .rdata_out(rdata_macro[row][col*MacroWidth+:MacroWidth])
+              .wclk     (clk_i),
+              .wen_in   (row_we),
+              .waddr_in (waddr_full[MacroAddrWidth-1:0]),
+              .wdata_in (wdata_pad[col*MacroWidth+:MacroWidth]),
+              .wmask_in ({MacroWidth{1'b1}}),
+              .rclk     (clk_i),
+              .ren_in   (row_re),
+              .raddr_in (raddr_full[MacroAddrWidth-1:0]),
+              .rdata_out(rdata_macro[row][col*MacroWidth+:MacroWidth])
           );
         end
       end
@@ -197,8 +205,10 @@ module dy_ram_1r1w #(
   end
 
 `ifndef SYNTHESIS
-  a_waddr_range : assert property (@(posedge clk_i) we_i |-> (32'(waddr_i) < Depth));
-  a_raddr_range : assert property (@(posedge clk_i) re_i |-> (32'(raddr_i) < Depth));
+  a_waddr_range :
+  assert property (@(posedge clk_i) we_i |-> (32'(waddr_i) < Depth));
+  a_raddr_range :
+  assert property (@(posedge clk_i) re_i |-> (32'(raddr_i) < Depth));
 `endif
 
 endmodule

@@ -3,17 +3,17 @@
 // =============================================================================
 
 module dy_ram_sp #(
-  parameter int unsigned Depth     = 64,
-  parameter int unsigned Width     = 64,
-  localparam int unsigned AddrWidth = (Depth > 1) ? $clog2(Depth) : 1
+    parameter  int unsigned Depth     = 64,
+    parameter  int unsigned Width     = 64,
+    localparam int unsigned AddrWidth = (Depth > 1) ? $clog2(Depth) : 1
 ) (
-  input  logic                 clk_i,
+    input logic clk_i,
 
-  input  logic                 req_i,
-  input  logic                 we_i,
-  input  logic [AddrWidth-1:0] addr_i,
-  input  logic [Width-1:0]     wdata_i,
-  output logic [Width-1:0]     rdata_o
+    input  logic                 req_i,
+    input  logic                 we_i,
+    input  logic [AddrWidth-1:0] addr_i,
+    input  logic [    Width-1:0] wdata_i,
+    output logic [    Width-1:0] rdata_o
 );
 
   // ===========================================================================
@@ -43,26 +43,40 @@ module dy_ram_sp #(
   localparam int unsigned ShapeDepth[NumShapes] = '{256, 64, 256, 256, 128, 256, 2048};
   localparam int unsigned ShapeWidth[NumShapes] = '{256, 256, 128, 64, 64, 32, 39};
   localparam int unsigned ShapeArea[NumShapes] = '{
-      279300, 155610, 140448, 70224, 36115, 35112, 338698
+      279300,
+      155610,
+      140448,
+      70224,
+      36115,
+      35112,
+      338698
   };
 
   // Smallest footprint, ties to the shape with fewer macros
   function automatic int unsigned tiled_count(int unsigned macro_depth, int unsigned macro_width);
-    return ((Depth + macro_depth - 1) / macro_depth) * ((Width + macro_width - 1) / macro_width);
+    int unsigned rows;
+    int unsigned cols;
+    rows = (Depth + macro_depth - 1) / macro_depth;
+    cols = (Width + macro_width - 1) / macro_width;
+    return rows * cols;
   endfunction
 
   function automatic int unsigned smallest_shape();
     int unsigned best;
-    int unsigned area;
+    int unsigned best_count;
     int unsigned best_area;
-    best      = 0;
-    best_area = tiled_count(ShapeDepth[0], ShapeWidth[0]) * ShapeArea[0];
+    int unsigned count;
+    int unsigned area;
+    best       = 0;
+    best_count = tiled_count(ShapeDepth[0], ShapeWidth[0]);
+    best_area  = best_count * ShapeArea[0];
     for (int unsigned shape = 1; shape < NumShapes; shape++) begin
-      area = tiled_count(ShapeDepth[shape], ShapeWidth[shape]) * ShapeArea[shape];
-      if ((area < best_area) ||
-          ((area == best_area) && (tiled_count(ShapeDepth[shape], ShapeWidth[shape]) < tiled_count(ShapeDepth[best], ShapeWidth[best])))) begin
-        best      = shape;
-        best_area = area;
+      count = tiled_count(ShapeDepth[shape], ShapeWidth[shape]);
+      area  = count * ShapeArea[shape];
+      if ((area < best_area) || ((area == best_area) && (count < best_count))) begin
+        best       = shape;
+        best_count = count;
+        best_area  = area;
       end
     end
     return best;
@@ -84,13 +98,13 @@ module dy_ram_sp #(
   if (UseMacro) begin : g_macro
 `ifdef SYNTHESIS
 
-    logic [FullAddrWidth-1:0]                  addr_full;
-    logic [MacroAddrWidth-1:0]                 macro_addr;
-    logic [RowWidth-1:0]                       row_sel;
-    logic [RowWidth-1:0]                       rrow_q;
-    logic [Cols*MacroWidth-1:0]           wdata_pad;
-    logic [Rows-1:0][Cols*MacroWidth-1:0] rdata_macro;
-    logic [Cols*MacroWidth-1:0]           rdata_pad;
+    logic [  FullAddrWidth-1:0]                      addr_full;
+    logic [ MacroAddrWidth-1:0]                      macro_addr;
+    logic [       RowWidth-1:0]                      row_sel;
+    logic [       RowWidth-1:0]                      rrow_q;
+    logic [Cols*MacroWidth-1:0]                      wdata_pad;
+    logic [           Rows-1:0][Cols*MacroWidth-1:0] rdata_macro;
+    logic [Cols*MacroWidth-1:0]                      rdata_pad;
 
     // Address split
     always_comb begin
@@ -112,66 +126,66 @@ module dy_ram_sp #(
       for (genvar col = 0; col < Cols; col++) begin : g_col
         if (Shape == Shape256x256) begin : g_256x256
           fakeram7_256x256 u_macro (
-            .clk    (clk_i),
-            .ce_in  (row_ce),
-            .we_in  (we_i),
-            .addr_in(macro_addr),
-            .wd_in  (wdata_pad[col*MacroWidth+:MacroWidth]),
-            .rd_out (rdata_macro[row][col*MacroWidth+:MacroWidth])
+              .clk    (clk_i),
+              .ce_in  (row_ce),
+              .we_in  (we_i),
+              .addr_in(macro_addr),
+              .wd_in  (wdata_pad[col*MacroWidth+:MacroWidth]),
+              .rd_out (rdata_macro[row][col*MacroWidth+:MacroWidth])
           );
         end else if (Shape == Shape64x256) begin : g_64x256
           fakeram7_64x256 u_macro (
-            .clk    (clk_i),
-            .ce_in  (row_ce),
-            .we_in  (we_i),
-            .addr_in(macro_addr),
-            .wd_in  (wdata_pad[col*MacroWidth+:MacroWidth]),
-            .rd_out (rdata_macro[row][col*MacroWidth+:MacroWidth])
+              .clk    (clk_i),
+              .ce_in  (row_ce),
+              .we_in  (we_i),
+              .addr_in(macro_addr),
+              .wd_in  (wdata_pad[col*MacroWidth+:MacroWidth]),
+              .rd_out (rdata_macro[row][col*MacroWidth+:MacroWidth])
           );
         end else if (Shape == Shape256x128) begin : g_256x128
           fakeram_256x128 u_macro (
-            .clk    (clk_i),
-            .ce_in  (row_ce),
-            .we_in  (we_i),
-            .addr_in(macro_addr),
-            .wd_in  (wdata_pad[col*MacroWidth+:MacroWidth]),
-            .rd_out (rdata_macro[row][col*MacroWidth+:MacroWidth])
+              .clk    (clk_i),
+              .ce_in  (row_ce),
+              .we_in  (we_i),
+              .addr_in(macro_addr),
+              .wd_in  (wdata_pad[col*MacroWidth+:MacroWidth]),
+              .rd_out (rdata_macro[row][col*MacroWidth+:MacroWidth])
           );
         end else if (Shape == Shape256x64) begin : g_256x64
           fakeram_256x64 u_macro (
-            .clk    (clk_i),
-            .ce_in  (row_ce),
-            .we_in  (we_i),
-            .addr_in(macro_addr),
-            .wd_in  (wdata_pad[col*MacroWidth+:MacroWidth]),
-            .rd_out (rdata_macro[row][col*MacroWidth+:MacroWidth])
+              .clk    (clk_i),
+              .ce_in  (row_ce),
+              .we_in  (we_i),
+              .addr_in(macro_addr),
+              .wd_in  (wdata_pad[col*MacroWidth+:MacroWidth]),
+              .rd_out (rdata_macro[row][col*MacroWidth+:MacroWidth])
           );
         end else if (Shape == Shape128x64) begin : g_128x64
           fakeram7_128x64 u_macro (
-            .clk    (clk_i),
-            .ce_in  (row_ce),
-            .we_in  (we_i),
-            .addr_in(macro_addr),
-            .wd_in  (wdata_pad[col*MacroWidth+:MacroWidth]),
-            .rd_out (rdata_macro[row][col*MacroWidth+:MacroWidth])
+              .clk    (clk_i),
+              .ce_in  (row_ce),
+              .we_in  (we_i),
+              .addr_in(macro_addr),
+              .wd_in  (wdata_pad[col*MacroWidth+:MacroWidth]),
+              .rd_out (rdata_macro[row][col*MacroWidth+:MacroWidth])
           );
         end else if (Shape == Shape256x32) begin : g_256x32
           fakeram7_256x32 u_macro (
-            .clk    (clk_i),
-            .ce_in  (row_ce),
-            .we_in  (we_i),
-            .addr_in(macro_addr),
-            .wd_in  (wdata_pad[col*MacroWidth+:MacroWidth]),
-            .rd_out (rdata_macro[row][col*MacroWidth+:MacroWidth])
+              .clk    (clk_i),
+              .ce_in  (row_ce),
+              .we_in  (we_i),
+              .addr_in(macro_addr),
+              .wd_in  (wdata_pad[col*MacroWidth+:MacroWidth]),
+              .rd_out (rdata_macro[row][col*MacroWidth+:MacroWidth])
           );
         end else if (Shape == Shape2048x39) begin : g_2048x39
           fakeram7_2048x39 u_macro (
-            .clk    (clk_i),
-            .ce_in  (row_ce),
-            .we_in  (we_i),
-            .addr_in(macro_addr),
-            .wd_in  (wdata_pad[col*MacroWidth+:MacroWidth]),
-            .rd_out (rdata_macro[row][col*MacroWidth+:MacroWidth])
+              .clk    (clk_i),
+              .ce_in  (row_ce),
+              .we_in  (we_i),
+              .addr_in(macro_addr),
+              .wd_in  (wdata_pad[col*MacroWidth+:MacroWidth]),
+              .rd_out (rdata_macro[row][col*MacroWidth+:MacroWidth])
           );
         end
       end
@@ -220,7 +234,8 @@ module dy_ram_sp #(
   end
 
 `ifndef SYNTHESIS
-  a_addr_range : assert property (@(posedge clk_i) req_i |-> (32'(addr_i) < Depth));
+  a_addr_range :
+  assert property (@(posedge clk_i) req_i |-> (32'(addr_i) < Depth));
 `endif
 
 endmodule

@@ -1,0 +1,55 @@
+# =============================================================================
+# config.mk : OpenROAD flow configuration of the intra engine
+# =============================================================================
+
+# DY_ROOT is the repository root and DY_VARIANT the build (8b or 10b)
+DY_VARIANT ?= 10b
+DY_SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+DY_ROOT    ?= $(abspath $(DY_SYN_DIR)/..)
+
+export PLATFORM           = asap7
+export DESIGN_NAME        = dy_imd_$(DY_VARIANT)
+export DESIGN_NICKNAME    = dy_imd_$(DY_VARIANT)
+
+export VERILOG_FILES      = $(addprefix $(DY_ROOT)/,$(shell cat $(DY_ROOT)/rtl/dy_imd_$(DY_VARIANT).f))
+export SDC_FILE           = $(DY_SYN_DIR)/constraint.sdc
+
+# =============================================================================
+# Synthesis
+# =============================================================================
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+
+# Adders left to ABC
+export ADDER_MAP_FILE     =
+
+# =============================================================================
+# Macros
+# =============================================================================
+
+# Every shape that the RAM wrappers can choose
+DY_MACROS = fakeram7_256x256 \
+            fakeram7_64x256 \
+            fakeram_256x128 \
+            fakeram_256x64 \
+            fakeram7_128x64 \
+            fakeram7_256x32 \
+            fakeram7_2048x39 \
+            fakeregfile_128x64 \
+            fakeregfile_64x64 \
+            fakeregfile_32x46
+
+export ADDITIONAL_LEFS    = $(foreach macro,$(DY_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS    = $(foreach macro,$(DY_MACROS),$(LIB_DIR)/$(macro).lib)
+export GDS_ALLOW_EMPTY    = fake.*
+export MACRO_PLACE_HALO   = 2 2
+
+# =============================================================================
+# Corners
+# =============================================================================
+
+export CORNER             = WC
+export CORNERS            = WC BC
+export WC_LIB_FILES       = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES       = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)

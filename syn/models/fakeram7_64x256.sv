@@ -1,0 +1,27 @@
+// =============================================================================
+// fakeram7_64x256.sv : simulation model of the ASAP7 single-port SRAM
+// =============================================================================
+
+// The output holds unless a read is performed, so a write leaves it unchanged.
+module fakeram7_64x256 (
+    input  logic         clk,
+    input  logic         ce_in,
+    input  logic         we_in,
+    input  logic [  5:0] addr_in,
+    input  logic [255:0] wd_in,
+    output logic [255:0] rd_out
+);
+
+  logic [255:0] mem_q[64];
+
+  always_ff @(posedge clk) begin
+    if (ce_in) begin
+      if (we_in) begin
+        mem_q[addr_in] <= wd_in;
+      end else begin
+        rd_out <= mem_q[addr_in];
+      end
+    end
+  end
+
+endmodule

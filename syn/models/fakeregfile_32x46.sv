@@ -1,0 +1,33 @@
+// =============================================================================
+// fakeregfile_32x46.sv : simulation model of the ASAP7 register file
+// =============================================================================
+
+// A read of the word written in the same cycle returns the old word, and the
+// output holds while ren_in is low.
+module fakeregfile_32x46 (
+    input  logic        wclk,
+    input  logic        wen_in,
+    input  logic [ 4:0] waddr_in,
+    input  logic [45:0] wdata_in,
+    input  logic [45:0] wmask_in,
+    input  logic        rclk,
+    input  logic        ren_in,
+    input  logic [ 4:0] raddr_in,
+    output logic [45:0] rdata_out
+);
+
+  logic [45:0] mem_q[32];
+
+  always_ff @(posedge wclk) begin
+    if (wen_in) begin
+      mem_q[waddr_in] <= (mem_q[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
+    end
+  end
+
+  always_ff @(posedge rclk) begin
+    if (ren_in) begin
+      rdata_out <= mem_q[raddr_in];
+    end
+  end
+
+endmodule
