@@ -4,7 +4,8 @@
 
 MUTANT_UNITS ?=
 
-.PHONY: mutants mutant-top-8b mutant-top-10b
+# The test targets are pattern rules, which make skips for phony targets
+.PHONY: mutants
 
 # Every row of the table for the listed units, each on its own copy
 mutants:
