@@ -17,6 +17,15 @@ waived=dv/mutants/survivors.list
 jobs=${MUTANT_JOBS:-2}
 units=" $* "
 results=build/mutants/results
+
+# Mutant copies differ in one line, so most generated C++ is shared through
+# the compiler cache
+if command -v ccache >/dev/null 2>&1; then
+  export OBJCACHE=ccache
+  export CCACHE_DIR=${CCACHE_DIR:-$PWD/build/ccache}
+  export CCACHE_BASEDIR=$PWD/build/mutants
+  export CCACHE_NOHASHDIR=1
+fi
 rm -rf build/mutants
 mkdir -p "$results"
 
