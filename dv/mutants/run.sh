@@ -2,7 +2,7 @@
 # =============================================================================
 # run.sh : apply each listed mutant to a copy and run its test
 # =============================================================================
-# Usage: dv/mutants/run.sh [UNIT...]
+# Usage: dv/mutants/run.sh [UNIT...], MUTANT_IDS selects rows by id
 # Reads dv/mutants/mutants.tsv (id, unit, file, line, old, new, target). The
 # mutated line is found by its old text, nearest to the recorded line. Each
 # mutant is applied to a fresh copy of the tree under build/mutants/, and its
@@ -66,7 +66,8 @@ running=0
 while IFS=$'\t' read -r id unit file line old new target; do
   [[ "$id" == "id" || -z "$id" || "$id" == \#* ]] && continue
   [[ "$units" != "  " && "$units" != *" $unit "* ]] && continue
-  run_one "$id" "$file" "$line" "$old" "$new" "$target" &
+  [[ -n "${MUTANT_IDS:-}" && " $MUTANT_IDS " != *" $id "* ]] && continue
+  run_one "$id" "$file" "$line" "$old" "$new" "$target" < /dev/null &
   running=$((running + 1))
   if [[ $running -ge $jobs ]]; then
     wait -n
