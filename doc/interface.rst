@@ -34,6 +34,19 @@ The stream structs carry TDATA (128 bits), TLAST, TDEST (2 bits, tile index),
 TUSER (1 bit, first beat of a packet) and TVALID, and the response carries
 TREADY.
 
+Each variant is built from one configuration struct, ``dy_cfg_t``, whose
+fields are listed in the following table. Every other size of the block is
+fixed in both variants: pictures up to 4,096×4,096, four tile contexts, a
+40-bit AXI address, a 4-bit ARID and 128-bit AXI and stream data.
+
+==================  =============  ==============  ================================
+Field               8-bit variant  10-bit variant  Meaning
+==================  =============  ==============  ================================
+``BitDepth``        8              10              sample bit depth
+``NumRdoCand``      1              2               RDO candidates per PU
+``MaxOutstanding``  16             16              AXI read bursts in flight
+==================  =============  ==============  ================================
+
 3 Registers
 ===========
 

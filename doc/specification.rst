@@ -102,12 +102,11 @@ the current CTU. With ``a`` and ``b`` the two neighbor modes:
 3.2 Candidate list
 ------------------
 
-The candidate list is planar, DC, the two pruner modes of the PU's block, then
-MPM 0, MPM 1 and MPM 2, in that order, with any mode already in the list
-dropped, cut at six entries. A 4×4 PU uses its 8×8 block's pruner modes. A
-pruner mode whose histogram weight is zero is not offered. The current build
-has no pruner, so the list is planar, DC and the distinct MPMs, three to five
-entries.
+The candidate list is planar, DC, the pruner modes P0 and P1 of the PU's block
+(section 11), then MPM 0, MPM 1 and MPM 2, in that order, with any mode already
+in the list dropped, cut at six entries. A 4×4 PU uses its 8×8 block's pruner
+modes. A block has zero, one or two pruner modes, so the list holds three to
+six entries.
 
 3.3 Mode bits
 -------------
@@ -321,3 +320,71 @@ unsplit, the parent's held bottom row, right column and mode are written over
 the children's, and the held reconstruction and coefficients are copied into
 the region buffer. No data of a rejected branch reaches a stream or a later
 prediction.
+
+11 Mode Pruner
+==============
+
+The pruner gives every 8×8, 16×16 and 32×32 luma block of a CTU up to two
+angular modes, found from a histogram of the gradient directions of the
+block's original samples. The modes depend only on the original luma of the
+block's 32×32 region, so they are fixed before mode decision of the CTU
+starts.
+
+11.1 Gradients
+--------------
+
+Gradients are taken inside one 32×32 region and never read a sample outside
+the region or outside the picture. Let ``W`` and ``H`` be the width and height
+of the region's part inside the picture (multiples of 8, from 8 to 32), and
+``p[x][y]`` its original luma samples at the variant's bit depth, with
+``0 ≤ x < W`` and ``0 ≤ y < H``. The gradients of sample ``(x, y)`` are the
+Sobel gradients at the nearest inner position ``xc = Clip3(1, W − 2, x)``,
+``yc = Clip3(1, H − 2, y)``::
+
+   gx = (p[xc+1][yc−1] + 2·p[xc+1][yc] + p[xc+1][yc+1])
+      − (p[xc−1][yc−1] + 2·p[xc−1][yc] + p[xc−1][yc+1])
+   gy = (p[xc−1][yc+1] + 2·p[xc][yc+1] + p[xc+1][yc+1])
+      − (p[xc−1][yc−1] + 2·p[xc][yc−1] + p[xc+1][yc−1])
+
+A sample in the outer row or column of the region's part therefore repeats
+the gradient of its inner neighbor, and a corner sample that of its diagonal
+neighbor.
+
+11.2 Weight and direction bin
+-----------------------------
+
+With ``ax = |gx|`` and ``ay = |gy|``, the weight of the sample is
+``w = ax + ay``. A sample of weight zero adds nothing. Otherwise its bin is an
+angular mode found by comparing the ratio of the smaller to the larger
+component against the angle steps ``N = (2, 5, 9, 13, 17, 21, 26, 32)``, with
+no division:
+
+* ``ax ≤ ay``: ``k`` is the number of ``n`` in ``N`` with
+  ``32·ax ≥ n·ay``. The bin is ``10 − k`` when ``gx`` and ``gy`` are both
+  nonnegative or both nonpositive, and ``10 + k`` otherwise.
+* ``ax > ay``: ``k`` is the number of ``n`` in ``N`` with
+  ``32·ay ≥ n·ax``. The bin is ``26 + k`` when ``gx`` and ``gy`` are both
+  nonnegative or both nonpositive, and ``26 − k`` otherwise.
+
+The bin is the angular mode whose prediction direction runs along the edge,
+at right angles to the gradient. A horizontal edge (``gx = 0``) falls in
+mode 10 and a vertical edge (``gy = 0``) in mode 26. Modes 2 and 34 describe
+the same direction, and the rule gives mode 2, so mode 34 never receives
+weight.
+
+The largest weight of one sample is ``8 × (2^BitDepth − 1)``, so a 32×32
+histogram bin stays below 2^23.
+
+11.3 Histograms and pruner modes
+--------------------------------
+
+The histogram of an 8×8 block sums, per bin, the weights of its 64 samples.
+The histogram of a 16×16 block is the sum of those of its 8×8 blocks inside
+the picture, and that of a 32×32 block the sum of its 16×16 blocks inside the
+picture.
+
+P0 is the bin of the largest weight, and P1 the bin of the second largest.
+Equal weights go to the lower mode number. A bin whose weight is zero is never
+a pruner mode, so a flat block has no pruner mode, and a block whose samples
+all fall in one bin has only P0.
+

@@ -8,39 +8,23 @@ package dy_pkg;
   // Configuration
   // ===========================================================================
 
+  // Picture size, tile contexts and bus widths are fixed for both variants
+  // (see the fixed geometry below), so they are not fields here.
   typedef struct packed {
     int unsigned BitDepth;        // 8 or 10
     int unsigned NumRdoCand;      // RDO candidates per PU (R)
-    int unsigned MaxWidth;
-    int unsigned MaxHeight;
-    int unsigned NumTiles;
-    int unsigned AxiAddrWidth;
-    int unsigned AxiIdWidth;
-    int unsigned AxiDataWidth;
     int unsigned MaxOutstanding;  // AXI read bursts in flight
   } dy_cfg_t;
 
   localparam dy_cfg_t DyCfg8bit = '{
     BitDepth:       8,
     NumRdoCand:     1,
-    MaxWidth:       4096,
-    MaxHeight:      4096,
-    NumTiles:       4,
-    AxiAddrWidth:   40,
-    AxiIdWidth:     4,
-    AxiDataWidth:   128,
     MaxOutstanding: 16
   };
 
   localparam dy_cfg_t DyCfg10bit = '{
     BitDepth:       10,
     NumRdoCand:     2,
-    MaxWidth:       4096,
-    MaxHeight:      4096,
-    NumTiles:       4,
-    AxiAddrWidth:   40,
-    AxiIdWidth:     4,
-    AxiDataWidth:   128,
     MaxOutstanding: 16
   };
 
@@ -234,6 +218,29 @@ package dy_pkg;
   typedef struct packed {
     dy_sample_t [LaneSamples-1:0] samples;    // raster, 4 wide
   } dy_rdo_orig_rsp_t;
+
+  // ===========================================================================
+  // Mode pruner
+  // ===========================================================================
+
+  // Pruner modes of one block, P0 first
+  typedef struct packed {
+    logic [1:0]     valid;
+    dy_mode_t [1:0] mode;
+  } dy_prune_modes_t;
+
+  // Candidate store read at node open, for the blocks holding (x4, y4)
+  typedef struct packed {
+    dy_tile_t tile;
+    dy_pos_t  x4;
+    dy_pos_t  y4;
+  } dy_prune_rd_t;
+
+  localparam int unsigned NumPruneLevels = 3;    // 8x8, 16x16, 32x32
+
+  typedef struct packed {
+    dy_prune_modes_t [NumPruneLevels-1:0] blk;   // index 0 is the 8x8 block
+  } dy_prune_rsp_t;
 
   // ===========================================================================
   // Neighbor manager
