@@ -13,6 +13,8 @@ class dy_model_decoder;
   int                        error_count;
   dy_model_picture           pic;
   int                        decisions_checked;
+  bit                        with_pruner;
+  dy_model_pruner            pruner;
 
   protected dy_model_job     job;
   protected dy_model_picture orig;
@@ -42,6 +44,8 @@ class dy_model_decoder;
     num_rdo      = candidates;
     max_print    = 10;
     qp_bd_offset = 6 * (bit_depth - 8);
+    with_pruner  = 1;
+    pruner       = new;
   endfunction
 
   protected function void fail(string text);
@@ -72,6 +76,7 @@ class dy_model_decoder;
     foreach (decoded[i]) decoded[i] = 0;
     error_count       = 0;
     decisions_checked = 0;
+    if (orig != null && with_pruner) pruner.run(orig);
 
     tile_of_col       = new[job.pic_ctu_cols()];
     for (int t = 0; t < int'(job.desc.tile_cols); t++) begin
@@ -517,8 +522,8 @@ class dy_model_decoder;
     int mpm[3];
     int list[ModelMaxCand];
     int num;
-    int none[2] = '{0, 0};
-    bit none_valid[2] = '{0, 0};
+    int prune_mode[2] = '{0, 0};
+    bit prune_valid[2] = '{0, 0};
     longint satd_cost[ModelMaxCand];
     int order[ModelMaxCand];
     dy_model_refs_t refs;
@@ -537,7 +542,8 @@ class dy_model_decoder;
     int mode;
 
     mpm_of(x, y, mpm);
-    dy_model_lib::cand_list(mpm, none, none_valid, list, num);
+    if (with_pruner) pruner.modes(x / 8 * 8, y / 8 * 8, (n == 4) ? 8 : n, prune_mode, prune_valid);
+    dy_model_lib::cand_list(mpm, prune_mode, prune_valid, list, num);
     gather(0, x, y, n, refs);
     for (int i = 0; i < ModelMaxBlk; i++) block[i] = 0;
     for (int j = 0; j < n; j++) begin

@@ -9,6 +9,8 @@ class dy_model;
   int                        num_rdo;
   dy_model_search_e          search;
   bit                        keep_notes;
+  bit                        with_pruner;
+  dy_model_pruner            pruner;
 
   // ===========================================================================
   // Results of the last run
@@ -51,13 +53,15 @@ class dy_model;
     qp_bd_offset = 6 * (bit_depth - 8);
     search       = DyModelFast;
     keep_notes   = 1;
+    with_pruner  = 1;
+    pruner       = new;
   endfunction
 
-  // Pruner modes of the block at (x, y) of size n (8 for a 4x4 PU's block).
-  // The current design has no pruner, so none are offered.
+  // Pruner modes of the block at (x, y) of size n (8 for a 4x4 PU's block)
   virtual function void pruner_modes(int x, int y, int n, output int mode[2], output bit valid[2]);
     mode  = '{0, 0};
     valid = '{0, 0};
+    if (with_pruner) pruner.modes(x, y, n, mode, valid);
   endfunction
 
   // ===========================================================================
@@ -92,6 +96,7 @@ class dy_model;
     width      = pic.width;
     height     = pic.height;
     recon      = new(width, height, bit_depth);
+    if (with_pruner && search == DyModelFast) pruner.run(pic);
     map_stride = width / 4;
     mode_map   = new[(width / 4) * (height / 4)];
     foreach (mode_map[i]) mode_map[i] = ModeDc;
@@ -411,8 +416,8 @@ class dy_model;
     int               mpm         [           3];
     int               mode_a;
     int               mode_b;
-    int               pruner      [           2];
-    bit               pruner_valid[           2];
+    int               prune_mode  [           2];
+    bit               prune_valid [           2];
     int               list        [ModelMaxCand];
     int               num;
     longint           cost        [ModelMaxCand];
@@ -439,8 +444,8 @@ class dy_model;
     end
 
     // Candidate list and SATD shortlist
-    pruner_modes(x / 8 * 8, y / 8 * 8, (n == 4) ? 8 : n, pruner, pruner_valid);
-    dy_model_lib::cand_list(mpm, pruner, pruner_valid, list, num);
+    pruner_modes(x / 8 * 8, y / 8 * 8, (n == 4) ? 8 : n, prune_mode, prune_valid);
+    dy_model_lib::cand_list(mpm, prune_mode, prune_valid, list, num);
     for (int i = 0; i < ModelMaxCand; i++) cost[i] = 0;
     for (int i = 0; i < num; i++) begin
       dy_model_lib::predict(n, list[i], 1, bit_depth, dy_model_lib::filter_flag(n, list[i]

@@ -25,7 +25,10 @@
 // modes per PU size, and m.luma_cost and m.chroma_cost sum the decided costs.
 // m.describe_syntax(), m.describe_recon() and the static describe_*
 // functions print the fields of a beat.
-// A pruner is added by extending dy_model and overriding pruner_modes().
+// m.with_pruner (on by default) puts the gradient-histogram modes of
+// dy_model_pruner into the candidate list. With it off the list holds
+// planar, DC and the MPMs only. A different pruner is added by extending
+// dy_model and overriding pruner_modes().
 // dy_model::save_syntax() and dy_model_picture::save_yuv() write the files
 // that dy_hevc_stream.py turns into an H.265 stream for ffmpeg.
 //
@@ -35,7 +38,8 @@
 // The decoder rebuilds the picture (d.pic) from syntax beats alone, checks the
 // recon beats against it and counts faults in d.error_count. Given the
 // original picture it also checks every fast-mode decision against the
-// neighbors the decoder sees. It accepts the beats of the design as well.
+// neighbors the decoder sees, with the pruner modes when d.with_pruner is
+// set (the default). It accepts the beats of the design as well.
 //
 // dy_model_lib holds the block functions as static methods: reference
 // substitution and filtering, prediction, MPM and candidate list, SATD and
@@ -103,6 +107,7 @@ package dy_model_pkg;
 
   `include "dy_model_lib.svh"
   `include "dy_model_data.svh"
+  `include "dy_model_pruner.svh"
   `include "dy_model_enc.svh"
   `include "dy_model_dec.svh"
 

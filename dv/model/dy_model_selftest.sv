@@ -481,6 +481,188 @@ module dy_model_selftest;
   endfunction
 
   // ===========================================================================
+  // Mode pruner
+  // ===========================================================================
+
+  // Pruner modes of the 8x8 block at (0, 0) of a w x h picture at 10 bits,
+  // with luma from the pattern
+  function automatic void prune_pattern(string pattern, int a, int b, int w, int h,
+                                        output int mode[2], output bit valid[2]);
+    dy_model_picture pic = new(w, h, 10);
+    dy_model_pruner pruner = new;
+    int value;
+
+    for (int y = 0; y < h; y++) begin
+      for (int x = 0; x < w; x++) begin
+        case (pattern)
+          "horizontal edge": value = (y < 4) ? 100 : 600;
+          "vertical edge":   value = (x < 4) ? 100 : 600;
+          "diagonal 2":      value = (x + y >= 8) ? 600 : 100;
+          "diagonal 18":     value = (x > y) ? 600 : 100;
+          "ramp":            value = 500 + a * x + b * y;
+          "full scale":      value = 1023;
+          "columns":         value = (x % 2) * 1023;
+          "column pairs":    value = ((x / 2) % 2) * 1023;
+          default:           value = 512;
+        endcase
+        pic.set(0, x, y, value);
+      end
+    end
+    pruner.run(pic);
+    pruner.modes(0, 0, 8, mode, valid);
+  endfunction
+
+  function automatic void expect_prune(string pattern, int a, int b, int expected, string text);
+    int mode [2];
+    bit valid[2];
+
+    prune_pattern(pattern, a, b, 8, 8, mode, valid);
+    if (expected < 0)
+      check(!valid[0] && !valid[1], $sformatf(
+            "pruner %s: modes %0d/%b %0d/%b, expected none", text, mode[0], valid[0], mode[1],
+            valid[1]));
+    else
+      check(valid[0] && mode[0] == expected && !valid[1], $sformatf(
+            "pruner %s: modes %0d/%b %0d/%b, expected %0d alone", text, mode[0], valid[0],
+            mode[1], valid[1], expected));
+  endfunction
+
+  function automatic void check_pruner();
+    // Ramps against each angle step: the cross slope runs over 1 and the
+    // steps, the main slope is 32, so the count of steps passed is k
+    int slope[9] = '{1, 2, 5, 9, 13, 17, 21, 26, 32};
+    int steep_same[9] = '{10, 9, 8, 7, 6, 5, 4, 3, 2};
+    int steep_opposite[9] = '{10, 11, 12, 13, 14, 15, 16, 17, 18};
+    int flat_same[8] = '{26, 27, 28, 29, 30, 31, 32, 33};
+    int flat_opposite[8] = '{26, 25, 24, 23, 22, 21, 20, 19};
+    int hist[dy_model_pruner::NumBins];
+    int bin;
+    int weight;
+    int mode[2];
+    bit valid[2];
+    dy_model_picture pic;
+    dy_model_pruner pruner;
+    bit ok;
+    int expected;
+
+    // Bins of single gradients
+    dy_model_pruner::bin_of(0, 5, bin, weight);
+    check(bin == 10 && weight == 5, $sformatf("bin of (0,5): %0d weight %0d", bin, weight));
+    dy_model_pruner::bin_of(0, -5, bin, weight);
+    check(bin == 10, $sformatf("bin of (0,-5): %0d", bin));
+    dy_model_pruner::bin_of(7, 0, bin, weight);
+    check(bin == 26 && weight == 7, $sformatf("bin of (7,0): %0d", bin));
+    dy_model_pruner::bin_of(-7, 0, bin, weight);
+    check(bin == 26, $sformatf("bin of (-7,0): %0d", bin));
+    dy_model_pruner::bin_of(3, 3, bin, weight);
+    check(bin == 2 && weight == 6, $sformatf("bin of (3,3): %0d", bin));
+    dy_model_pruner::bin_of(-3, -3, bin, weight);
+    check(bin == 2, $sformatf("bin of (-3,-3): %0d", bin));
+    dy_model_pruner::bin_of(3, -3, bin, weight);
+    check(bin == 18, $sformatf("bin of (3,-3): %0d", bin));
+    dy_model_pruner::bin_of(0, 0, bin, weight);
+    check(weight == 0, "zero gradient has no weight");
+    dy_model_pruner::bin_of(2, 32, bin, weight);
+    check(bin == 9, $sformatf("bin of (2,32), step 2 met exactly: %0d", bin));
+    dy_model_pruner::bin_of(1, 32, bin, weight);
+    check(bin == 10, $sformatf("bin of (1,32): %0d", bin));
+    dy_model_pruner::bin_of(-32, 31, bin, weight);
+    check(bin == 19, $sformatf("bin of (-32,31): %0d", bin));
+    dy_model_pruner::bin_of(8184, 8184, bin, weight);
+    check(bin == 2 && weight == 16368, $sformatf("bin of the largest 10-bit gradient: %0d", bin));
+
+    // Top two, equal weights to the lower mode
+    foreach (hist[i]) hist[i] = 0;
+    dy_model_pruner::top_two(hist, mode, valid);
+    check(!valid[0] && !valid[1], "empty histogram has no mode");
+    hist[9] = 10;
+    hist[7] = 10;
+    hist[5] = 10;
+    hist[3] = 4;
+    dy_model_pruner::top_two(hist, mode, valid);
+    check(valid[0] && valid[1] && mode[0] == 5 && mode[1] == 7, $sformatf(
+          "top two of equal weights: %0d %0d", mode[0], mode[1]));
+    foreach (hist[i]) hist[i] = 0;
+    hist[20] = 7;
+    hist[12] = 3;
+    hist[30] = 9;
+    dy_model_pruner::top_two(hist, mode, valid);
+    check(mode[0] == 30 && mode[1] == 20, $sformatf("top two: %0d %0d", mode[0], mode[1]));
+    foreach (hist[i]) hist[i] = 0;
+    hist[33] = 1;
+    dy_model_pruner::top_two(hist, mode, valid);
+    check(valid[0] && mode[0] == 33 && !valid[1], "one bin gives P0 alone");
+
+    // Directed 8x8 pictures
+    expect_prune("horizontal edge", 0, 0, 10, "horizontal edge");
+    expect_prune("vertical edge", 0, 0, 26, "vertical edge");
+    expect_prune("diagonal 2", 0, 0, 2, "edge along mode 2");
+    expect_prune("diagonal 18", 0, 0, 18, "edge along mode 18");
+    expect_prune("flat", 0, 0, -1, "flat");
+    expect_prune("full scale", 0, 0, -1, "all 1023");
+    expect_prune("column pairs", 0, 0, 26, "column pairs of 0 and 1023");
+
+    // Sobel differences skip the centre column, so single alternating
+    // columns give no gradient at all
+    expect_prune("columns", 0, 0, -1, "alternating columns of 0 and 1023");
+
+    for (int k = 0; k < 9; k++) begin
+      expect_prune("ramp", slope[k], 32, steep_same[k], $sformatf("ramp (%0d,32)", slope[k]));
+      expect_prune("ramp", -slope[k], 32, steep_opposite[k], $sformatf(
+                   "ramp (-%0d,32)", slope[k]));
+    end
+    for (int k = 0; k < 8; k++) begin
+      expect_prune("ramp", 32, slope[k], flat_same[k], $sformatf("ramp (32,%0d)", slope[k]));
+      expect_prune("ramp", 32, -slope[k], flat_opposite[k], $sformatf(
+                   "ramp (32,-%0d)", slope[k]));
+    end
+
+    // Weight of one 8x8 block of column pairs is 64 samples of 4 * 1023
+    pic = new(8, 8, 10);
+    for (int y = 0; y < 8; y++) for (int x = 0; x < 8; x++) pic.set(0, x, y, ((x / 2) % 2) * 1023);
+    begin
+      int region[1024];
+      int hist8[16][dy_model_pruner::NumBins];
+      int hist16[4][dy_model_pruner::NumBins];
+      int hist32[dy_model_pruner::NumBins];
+      foreach (region[i]) region[i] = 0;
+      for (int y = 0; y < 8; y++) for (int x = 0; x < 8; x++) region[y*32+x] = pic.get(0, x, y);
+      dy_model_pruner::region_histograms(region, 8, 8, hist8, hist16, hist32);
+      check(hist8[0][26] == 64 * 4092 && hist32[26] == 64 * 4092 && hist8[1][26] == 0, $sformatf(
+            "column pair weight %0d", hist8[0][26]));
+    end
+
+    // Regions never see each other: rows in region 0, columns in region 1,
+    // regions 2 and 3 flat. Every block of every level follows its region.
+    pic = new(64, 56, 10);
+    for (int y = 0; y < 56; y++) begin
+      for (int x = 0; x < 64; x++) begin
+        if (y >= 32) pic.set(0, x, y, 300);
+        else if (x < 32) pic.set(0, x, y, ((y / 2) % 2) * 1023);
+        else pic.set(0, x, y, ((x / 2) % 2) * 1023);
+      end
+    end
+    pruner = new;
+    pruner.run(pic);
+    ok = 1;
+    for (int n = 8; n <= 32; n *= 2) begin
+      for (int y = 0; y < 56; y += n) begin
+        for (int x = 0; x < 64; x += n) begin
+          expected = (y >= 32) ? -1 : (x < 32) ? 10 : 26;
+          pruner.modes(x, y, n, mode, valid);
+          if (expected < 0 ? (valid[0] || valid[1]) : (!valid[0] || valid[1] || mode[0] != expected))
+          begin
+            ok = 0;
+            $display("block (%0d,%0d) %0d: %0d/%b %0d/%b, expected %0d", x, y, n, mode[0],
+                     valid[0], mode[1], valid[1], expected);
+          end
+        end
+      end
+    end
+    check(ok, "pruner modes per region at every level");
+  endfunction
+
+  // ===========================================================================
   // Whole pictures
   // ===========================================================================
 
@@ -508,16 +690,20 @@ module dy_model_selftest;
   // The decoder checks decisions only in fast mode with the default model
   function automatic dy_model run_and_decode(
       string name, dy_cfg_t cfg, dy_model_picture pic, dy_model_job job,
-      dy_model_search_e search = DyModelFast, dy_model custom = null);
+      dy_model_search_e search = DyModelFast, dy_model custom = null, bit with_pruner = 1);
     dy_model m = custom;
     dy_model_decoder decoder = new(int'(cfg.BitDepth), int'(cfg.NumRdoCand));
     bit check_decisions = search == DyModelFast && custom == null;
     int syn_total = 0;
     int rec_total = 0;
 
-    if (m == null) m = new(cfg);
+    if (m == null) begin
+      m = new(cfg);
+      m.with_pruner = with_pruner;
+    end
     m.search = search;
     m.run(pic, job);
+    decoder.with_pruner = m.with_pruner;
     check(m.error == "", $sformatf("%s: descriptor refused (%s)", name, m.error));
     if (m.error != "") return m;
 
@@ -618,6 +804,7 @@ module dy_model_selftest;
     pic.fill_noise(1234, 30 << (bit_depth - 8));
     job = make_job(136, 72, bit_depth, 1, 22);
     void'(run_and_decode("noise qp 22", cfg, pic, job));
+    void'(run_and_decode("noise qp 22 without pruner", cfg, pic, job, DyModelFast, null, 0));
     job = make_job(136, 72, bit_depth, 1, 37);
     void'(run_and_decode("noise qp 37", cfg, pic, job));
     job = make_job(136, 72, bit_depth, 1, qp_low);
@@ -871,6 +1058,7 @@ module dy_model_selftest;
     check_modes();
     check_scans();
     check_costs();
+    check_pruner();
     $display("block checks done, %0d failures", failures);
 
     foreach (configs[i]) begin
