@@ -78,7 +78,7 @@ class dy_model_decoder;
     decisions_checked = 0;
     if (orig != null && with_pruner) pruner.run(orig);
 
-    tile_of_col       = new[job.pic_ctu_cols()];
+    tile_of_col = new[job.pic_ctu_cols()];
     for (int t = 0; t < int'(job.desc.tile_cols); t++) begin
       for (int c = job.col_bound(t); c < job.col_bound(t + 1); c++) tile_of_col[c] = t;
     end

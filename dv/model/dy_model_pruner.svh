@@ -15,10 +15,10 @@ class dy_model_pruner;
   int width;
   int height;
   int block_cols[NumPrunerLevels];
-  int mode0     [NumPrunerLevels][];
-  int mode1     [NumPrunerLevels][];
-  bit valid0    [NumPrunerLevels][];
-  bit valid1    [NumPrunerLevels][];
+  int mode0     [NumPrunerLevels] [];
+  int mode1     [NumPrunerLevels] [];
+  bit valid0    [NumPrunerLevels] [];
+  bit valid1    [NumPrunerLevels] [];
 
   // ===========================================================================
   // Block functions
@@ -95,8 +95,7 @@ class dy_model_pruner;
   // row) and hist32. Blocks outside the part stay empty.
   static function void region_histograms(int region[1024], int w, int h,
                                          output int hist8[16][NumBins],
-                                         output int hist16[4][NumBins],
-                                         output int hist32[NumBins]);
+                                         output int hist16[4][NumBins], output int hist32[NumBins]);
     int gx;
     int gy;
     int bin;
@@ -126,8 +125,8 @@ class dy_model_pruner;
 
   function void run(dy_model_picture pic);
     int region[1024];
-    int hist8 [16] [NumBins];
-    int hist16[4] [NumBins];
+    int hist8[16][NumBins];
+    int hist16[4][NumBins];
     int hist32[NumBins];
     int w;
     int h;
@@ -171,7 +170,7 @@ class dy_model_pruner;
   endfunction
 
   protected function void store(int level, int x, int y, int hist[NumBins]);
-    int mode [2];
+    int mode[2];
     bit valid[2];
     int index = index_of(level, x, y);
     top_two(hist, mode, valid);

@@ -519,12 +519,23 @@ module dy_model_selftest;
     prune_pattern(pattern, a, b, 8, 8, mode, valid);
     if (expected < 0)
       check(!valid[0] && !valid[1], $sformatf(
-            "pruner %s: modes %0d/%b %0d/%b, expected none", text, mode[0], valid[0], mode[1],
-            valid[1]));
+            "pruner %s: modes %0d/%b %0d/%b, expected none",
+            text,
+            mode[0],
+            valid[0],
+            mode[1],
+            valid[1]
+            ));
     else
       check(valid[0] && mode[0] == expected && !valid[1], $sformatf(
-            "pruner %s: modes %0d/%b %0d/%b, expected %0d alone", text, mode[0], valid[0],
-            mode[1], valid[1], expected));
+            "pruner %s: modes %0d/%b %0d/%b, expected %0d alone",
+            text,
+            mode[0],
+            valid[0],
+            mode[1],
+            valid[1],
+            expected
+            ));
   endfunction
 
   function automatic void check_pruner();
@@ -608,13 +619,11 @@ module dy_model_selftest;
 
     for (int k = 0; k < 9; k++) begin
       expect_prune("ramp", slope[k], 32, steep_same[k], $sformatf("ramp (%0d,32)", slope[k]));
-      expect_prune("ramp", -slope[k], 32, steep_opposite[k], $sformatf(
-                   "ramp (-%0d,32)", slope[k]));
+      expect_prune("ramp", -slope[k], 32, steep_opposite[k], $sformatf("ramp (-%0d,32)", slope[k]));
     end
     for (int k = 0; k < 8; k++) begin
       expect_prune("ramp", 32, slope[k], flat_same[k], $sformatf("ramp (32,%0d)", slope[k]));
-      expect_prune("ramp", 32, -slope[k], flat_opposite[k], $sformatf(
-                   "ramp (32,-%0d)", slope[k]));
+      expect_prune("ramp", 32, -slope[k], flat_opposite[k], $sformatf("ramp (32,-%0d)", slope[k]));
     end
 
     // Weight of one 8x8 block of column pairs is 64 samples of 4 * 1023
