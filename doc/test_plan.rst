@@ -7,7 +7,8 @@ Deyang-IMD Test Plan
 
 The engine is verified at the top level by a class-based, constrained-random
 SystemVerilog testbench run in Verilator, and at unit level by testbenches of
-the predictor and the RDO datapath. Every expected value comes from the
+the predictor, the RDO datapath and the mode pruner. Every expected value
+comes from the
 transaction-level reference model in ``dv/model``, which is written from the
 specification, or from checks that derive the value independently of both the
 model and the design. No testbench reads the RTL.
@@ -58,8 +59,10 @@ design that uses such data fails on the stream comparison.
 
 Pictures come from ``dv/tests/cases``, rendered by ``dv/scripts/gen_cases.sh``
 from ffmpeg's lavfi sources (testsrc2, mandelbrot, smptehdbars, a noise filter
-over a flat colour, flat colour and a saturated 10-bit pattern). Sizes with
-partial CTUs are used throughout. Larger pictures and special content (noise,
+over a flat colour, flat colour, flat regions between smptehdbars regions, and
+full-scale patterns: a 10-bit half picture, every sample at full scale, and
+columns and rows alternating between 0 and full scale). Sizes with partial
+CTUs are used throughout. Larger pictures and special content (noise,
 flat and noisy 8×8 blocks, ramps, saturated checkerboards) are synthesized by
 the testbench from the seed.
 
@@ -96,27 +99,33 @@ checks of the done interrupt, BUSY, IRQ_STATUS and the write-one-to-clear.
 
 The default tests are listed in the following table.
 
-=================  ====================================================================
-Test               Stimulus
-=================  ====================================================================
-smoke              testsrc2 200×72, one tile, QP 22 to 37
-partial            mandelbrot 72×136, partial CTUs at the bottom
-noise_qp           noise 136×72 with weights scaled by 50 to 150 %
-qpmap              noise 136×72 with a random delta-QP map of −6 to 6
-backpressure       75 % TREADY on both streams, 30 % RVALID gaps
-tiles2, tiles4     smptehdbars 1032×40 with two and four tiles, 75 % TREADY
-saturated          samples at 0 and full scale, 10-bit samples with noise in
-                   bits 15:10
-regs               ID, VERSION, reset values, PSLVERR on unmapped addresses and
-                   on a configuration write while busy, START while busy ignored
-axi_errors         six beats answered with SLVERR or DECERR, error interrupt
-                   expected and output still bit-exact
-reset_midway       reset under traffic with the AXI slave and sinks running, an
-                   APB access in the first cycle after reset, next job with the
-                   next tag
-reset_twice        two resets under traffic before the final job
-dr*                design-review cases of section 3
-=================  ====================================================================
+===================  ====================================================================
+Test                 Stimulus
+===================  ====================================================================
+smoke                testsrc2 200×72, one tile, QP 22 to 37
+partial              mandelbrot 72×136, partial CTUs at the bottom
+noise_qp             noise 136×72 with weights scaled by 50 to 150 %
+qpmap                noise 136×72 with a random delta-QP map of −6 to 6
+backpressure         75 % TREADY on both streams, 30 % RVALID gaps
+tiles2, tiles4       smptehdbars 1032×40 with two and four tiles, 75 % TREADY
+saturated            samples at 0 and full scale, 10-bit samples with noise in
+                     bits 15:10
+regs                 ID, VERSION, reset values, PSLVERR on unmapped addresses and
+                     on a configuration write while busy, START while busy ignored
+axi_errors           six beats answered with SLVERR or DECERR, error interrupt
+                     expected and output still bit-exact
+reset_midway         reset under traffic with the AXI slave and sinks running, an
+                     APB access in the first cycle after reset, next job with the
+                     next tag
+reset_twice          two resets under traffic before the final job
+dr*                  design-review cases of section 3
+flat_blocks          flatmix 168×72, flat 32×32 regions and flat bars, so many
+                     blocks have empty gradient histograms
+saturated_full       every sample at 2^BitDepth − 1, 72×40, and in the 10-bit
+                     variant noise in bits 15:10
+saturated_alternate  columns and rows alternating between 0 and full scale,
+                     one and two samples wide, 136×72
+===================  ====================================================================
 
 The long list (``make test-tb-long``) holds four-tile pictures over several
 CTU rows, random tests on eight seeds, the throughput runs and the RD-cost
@@ -124,10 +133,26 @@ runs. The throughput runs use 3840×128 with four tiles, 150-cycle latency and
 25 % TREADY deassertion, with thresholds off and with thresholds on that never
 fire. They print the cycles per CTU from START to the done interrupt and fail
 above the required 4,600.
-``rdcost`` runs the smoke picture at QP 22, 27, 32 and 37 through the design,
-bit-exact against the fast model, and fails when the summed RD cost is more
-than 8 % above the model's exhaustive search. ``rdcost_model`` measures the
-same gap on the model alone.
+``rdcost`` runs the testsrc2, mandelbrot, smptehdbars and noise pictures of
+section 1.1 at QP 22, 27, 32 and 37 through the design, bit-exact against the
+fast model, and prints the summed RD cost of every picture and QP against the
+model's exhaustive search (all 35 luma modes, all five chroma modes, every
+split, no early termination). It fails when the sum over the four pictures at
+one QP is more than 8 % above the exhaustive sum. ``rdcost_model`` measures the
+same gap on the model alone with the pruner modes in the candidate list, which
+is the figure the design reaches once its list holds them. The model's pruner
+modes follow ``TbPrunerModes`` in ``dy_tb_pkg``, which stays 0 while the
+design's candidate list has no pruner modes. ``make test-rdcost`` runs both
+tests in both variants and prints the tables.
+
+Covergroups (``dv/tb/dy_tb_cov.svh``) are sampled from every syntax record the
+scoreboard receives: the luma mode at every PU size and its MPM index, the
+chroma mode, its syntax value and block size, the split flag of every unforced
+32×32 and 16×16 node, the partition of every 8×8 CU, and every forced node with
+the number of its children inside the picture. ``make test-tb-cov`` runs the
+default list in both variants, merges the coverage files with
+``verilator_coverage`` and prints the empty bins with
+``dv/scripts/cov_report.py``.
 
 The self-test list (``make test-tb-selftest``) checks the testbench itself.
 ``replay_*`` plays the model's beats into the sinks in place of the design and
@@ -217,7 +242,44 @@ slot for all tiles and planes.
 of another tile. The 4×4 behind the 32×32 must return within 8 cycles of its
 latency alone.
 
-4.3 Floating-Point Reference
+4.3 Mode Pruner
+---------------
+
+``dv/unit/pruner`` drives ``dy_pruner`` as the fetch and the neighbor manager
+do. It claims CTUs round-robin over the tiles, writes every in-picture luma
+word of the oldest claim (in raster or random order, with gaps) and pulses
+``filled_i`` with the last word or up to three cycles later. Per tile it waits
+for ``ctu_ready_o``, reads the modes at every 4×4 position of the CTU in random
+order, and pulses ``ctu_done_i`` with the last read or after a random wait.
+Every answer is compared two cycles after its request with the model's
+``dy_model_pruner`` over the whole picture, valid bits always and modes where
+valid, and the answer must hold until the next one. The testbench also fails
+when ``ctu_ready_o`` rises for a tile with no claimed CTU or falls without a
+done pulse.
+
+The tests are listed in the following table.
+
+==========  ===================================================================
+Test        Stimulus
+==========  ===================================================================
+cases       every picture of section 1.1, one to four tiles, light gaps
+directed    one pattern per 32×32 region: edges, both diagonals, flat and
+            full-scale regions, alternating columns, rows and checkerboards,
+            ramps against every angle step, with partial regions
+random      six jobs of random size, content, tile count and gaps
+stall       slow consumers, so both banks of every tile stay full and claims
+            wait, then writes with 60 % gaps
+restart     ``start_i`` with CTUs still held, ``ctu_ready_o`` must clear, then
+            a whole job
+reset       reset under traffic, ``ctu_ready_o`` low after it, then a whole job
+==========  ===================================================================
+
+The protocol is taken from the port table and section 2.4 of the
+microarchitecture document. ``make test-unit-pruner`` builds and runs the
+tests in both variants. It is not part of ``make test`` while the design has
+no pruner.
+
+4.4 Floating-Point Reference
 ----------------------------
 
 ``dv/unit/rdo/dct_bound.py`` computes the specification's forward transforms
@@ -306,9 +368,8 @@ the run. An entry leaves the list when its test passes.
 
 The following checks are not in place yet:
 
-* The scoreboard counts the chosen luma mode at every PU size and prints how
-  many of the 140 pairs were hit, but no covergroup is written and no line,
-  branch or cover-point coverage is collected or merged over tests.
+* Covergroups are collected (section 2), but no line or branch coverage is
+  collected or merged over tests.
 * Predictor busy, the 4×4 loop latency distribution and the late unsplit
   costs of DR-11 need internal signals and are not measured. The throughput
   runs report cycles per CTU only.
@@ -316,6 +377,5 @@ The following checks are not in place yet:
   on capture order and copy count belong to the RTL.
 * The first error address of an AXI error response has no register in the
   interface document and is not checked.
-* The pruner has no unit testbench, because the current design has no pruner.
 * The unit testbenches run one PU or a few requests at a time on one tile's
   buffers and do not interleave tiles.

@@ -44,3 +44,27 @@ render_both edges 72x112 "mandelbrot=size=72x112:rate=1"
 ffmpeg -hide_banner -loglevel error -y -f lavfi \
   -i "nullsrc=size=64x64:rate=1,format=yuv420p10le,geq=lum='if(lt(X,32),1023,0)':cb='if(lt(Y,16),1023,0)':cr=1023" \
   -frames:v 1 -pix_fmt yuv420p10le -f rawvideo "$out_dir/saturated_64x64_10b.yuv"
+
+# Flat 32x32 regions between smptehdbars regions, so many blocks have empty
+# gradient histograms
+render_depths() {
+  local name="$1" size="$2" graph8="$3" graph10="$4"
+  render "$name" "$size" yuv420p "$graph8"
+  render "$name" "$size" yuv420p10le "$graph10"
+}
+flat_regions="if(mod(floor(X/32)+floor(Y/32),2),%s,lum(X,Y))"
+render_depths flatmix 168x72 \
+  "smptehdbars=size=168x72:rate=1,format=yuv420p,geq=lum='$(printf "$flat_regions" 90)':cb='cb(X,Y)':cr='cr(X,Y)'" \
+  "smptehdbars=size=168x72:rate=1,format=yuv420p10le,geq=lum='$(printf "$flat_regions" 360)':cb='cb(X,Y)':cr='cr(X,Y)'"
+
+# Every sample at full scale, partial CTUs
+render_depths saturated_full 72x40 \
+  "nullsrc=size=72x40:rate=1,format=yuv420p,geq=lum=255:cb=255:cr=255" \
+  "nullsrc=size=72x40:rate=1,format=yuv420p10le,geq=lum=1023:cb=1023:cr=1023"
+
+# Columns and rows alternating between 0 and full scale, one sample wide in
+# the left and top 32x32 regions of each CTU and two samples wide elsewhere
+alternate="if(lt(mod(Y,64),32),if(lt(mod(X,64),32),mod(X,2),mod(floor(X/2),2)),if(lt(mod(X,64),32),mod(Y,2),mod(floor(Y/2),2)))"
+render_depths saturated_alternate 136x72 \
+  "nullsrc=size=136x72:rate=1,format=yuv420p,geq=lum='255*$alternate':cb='255*mod(X+Y,2)':cr='255*mod(floor(Y/2),2)'" \
+  "nullsrc=size=136x72:rate=1,format=yuv420p10le,geq=lum='1023*$alternate':cb='1023*mod(X+Y,2)':cr='1023*mod(floor(Y/2),2)'"

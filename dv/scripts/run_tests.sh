@@ -37,7 +37,8 @@ while read -r test seed expect; do
   [[ -z "$test" || "$test" == \#* ]] && continue
   log="$log_dir/${test}_${seed}.log"
   timeout "$limit" "$binary" "+TEST=$test" "+SEED=$seed" "+verilator+seed+$seed" \
-    "+verilator+rand+reset+2" > "$log" 2>&1
+    "+verilator+rand+reset+2" "+verilator+coverage+file+$log_dir/${test}_${seed}.dat" \
+    > "$log" 2>&1
   status=$?
   if [[ "$expect" == xfail:* ]]; then
     if [[ $status -ne 0 ]] && grep -qF "${expect#xfail:}" "$log"; then

@@ -245,6 +245,22 @@ class dy_tb_settings;
       end
       "rdcost", "rdcost_model": begin
       end
+      "flat_blocks": begin
+        source = "flatmix";
+        width  = 168;
+        height = 72;
+      end
+      "saturated_full": begin
+        source = "saturated_full";
+        width = 72;
+        height = 40;
+        dirty_high_bits = bit_depth > 8;
+      end
+      "saturated_alternate": begin
+        source = "saturated_alternate";
+        width  = 136;
+        height = 72;
+      end
       "random": begin
         randomize_all(bit_depth);
       end
@@ -288,6 +304,7 @@ class dy_tb_env;
   dy_tb_picture         picture;
   dy_tb_job             job;
   dy_model              model;
+  dy_tb_cov             cov;
   dy_model_picture      model_picture;
   dy_model_job          model_job;
   string                cases_dir;
@@ -309,7 +326,9 @@ class dy_tb_env;
     syn       = new(syn_vif, StreamSyntax, null);
     rec       = new(rec_vif, StreamRecon, null);
     model     = new(TbCfg);
+    cov       = new;
     if (!$value$plusargs("CASES=%s", cases_dir)) cases_dir = "dv/tests/cases";
+    model.with_pruner = TbPrunerModes;
   endfunction
 
   function void error(string text);
@@ -409,6 +428,7 @@ class dy_tb_env;
     model.run(model_picture, model_job);
 
     scoreboard = new(job);
+    scoreboard.cov = cov;
     syn.scoreboard = scoreboard;
     rec.scoreboard = scoreboard;
     if (model.error != "") return;
@@ -697,44 +717,116 @@ class dy_tb_env;
 
   // The design's decisions equal the fast model's when the streams match, so
   // the fast model's summed cost stands for the design's. With the design
-  // left out, only the model's own gap is measured.
+  // left out, the model runs with its pruner whatever TbPrunerModes says,
+  // and the same search without pruner modes is printed beside it.
   task run_rdcost(bit with_design);
-    int      qp_list    [4] = '{22, 27, 32, 37};
-    dy_model exhaustive;
-    longint  fast_cost;
-    longint  best_cost;
-    bit      done;
+    string       sources    [4] = '{"testsrc2", "mandelbrot", "smptehdbars", "noise"};
+    int unsigned widths     [4] = '{200, 72, 1032, 136};
+    int unsigned heights    [4] = '{72, 136, 40, 72};
+    int unsigned tiles      [4] = '{1, 1, 4, 1};
+    int          qp_list    [4] = '{22, 27, 32, 37};
+    longint      fast_sum   [4];
+    longint      plain_sum  [4];
+    longint      best_sum   [4];
+    longint      fast_cost;
+    longint      plain_cost;
+    longint      best_cost;
+    dy_model     exhaustive;
+    dy_model     plain;
+    bit          done;
+
     exhaustive        = new(TbCfg);
     exhaustive.search = DyModelExhaustive;
-    for (int i = 0; i < 4; i++) begin
-      settings.pic_qp = qp_list[i];
-      if (with_design) begin
-        run_job(done);
-        if (!done) return;
-        check_end(1'b0);
-      end else begin
-        if (!make_picture() || !make_job(job)) return;
-        predict();
+    plain             = new(TbCfg);
+    plain.with_pruner = 1'b0;
+    if (!with_design) model.with_pruner = 1'b1;
+    foreach (fast_sum[q]) begin
+      fast_sum[q]  = 0;
+      plain_sum[q] = 0;
+      best_sum[q]  = 0;
+    end
+    if (with_design)
+      $display("rdcost: %0d-bit, design bit-exact against the fast model", bit_depth);
+    else $display("rdcost: %0d-bit, model only", bit_depth);
+    if (model.with_pruner) $display("rdcost: pruner modes on");
+    else $display("rdcost: pruner modes off");
+    $display("rdcost: %s", rdcost_row("source", "QP", "fast", "no pruner", "exhaustive", "above",
+                                      "no pruner"));
+
+    foreach (sources[s]) begin
+      settings.source    = sources[s];
+      settings.width     = widths[s];
+      settings.height    = heights[s];
+      settings.tile_cols = tiles[s];
+      foreach (qp_list[q]) begin
+        settings.pic_qp = qp_list[q];
+        if (with_design) begin
+          run_job(done);
+          if (!done) return;
+          check_end(1'b0);
+        end else begin
+          if (!make_picture() || !make_job(job)) return;
+          predict();
+        end
+        if (model.error != "") begin
+          error({"model rejects the descriptor: ", model.error});
+          return;
+        end
+        exhaustive.run(model_picture, model_job);
+        plain.run(model_picture, model_job);
+        fast_cost  = model.luma_cost + model.chroma_cost;
+        plain_cost = plain.luma_cost + plain.chroma_cost;
+        best_cost  = exhaustive.luma_cost + exhaustive.chroma_cost;
+        fast_sum[q] += fast_cost;
+        plain_sum[q] += plain_cost;
+        best_sum[q] += best_cost;
+        $display("rdcost: %s", rdcost_row(
+                 sources[s], $sformatf("%0d", qp_list[q]), $sformatf("%0d", fast_cost),
+                 $sformatf("%0d", plain_cost), $sformatf("%0d", best_cost), percent_above(
+                 fast_cost, best_cost), percent_above(plain_cost, best_cost)));
       end
-      if (model.error != "") begin
-        error({"model rejects the descriptor: ", model.error});
-        return;
-      end
-      exhaustive.run(model_picture, model_job);
-      fast_cost = model.luma_cost + model.chroma_cost;
-      best_cost = exhaustive.luma_cost + exhaustive.chroma_cost;
-      $display("rdcost: QP %0d fast %0d exhaustive %0d, %0.2f %% above", qp_list[i], fast_cost,
-               best_cost, 100.0 * (real'(fast_cost) / real'(best_cost) - 1.0));
-      if (fast_cost * 100 > best_cost * 108) begin
+    end
+
+    foreach (qp_list[q]) begin
+      $display("rdcost: %s", rdcost_row(
+               "sum", $sformatf("%0d", qp_list[q]), $sformatf("%0d", fast_sum[q]),
+               $sformatf("%0d", plain_sum[q]), $sformatf("%0d", best_sum[q]), percent_above(
+               fast_sum[q], best_sum[q]), percent_above(plain_sum[q], best_sum[q])));
+      if (fast_sum[q] * 100 > best_sum[q] * 108) begin
         error($sformatf(
               "QP %0d: summed RD cost %0d is more than 8 %% above the exhaustive %0d",
-              qp_list[i],
-              fast_cost,
-              best_cost
+              qp_list[q],
+              fast_sum[q],
+              best_sum[q]
               ));
       end
     end
   endtask
+
+  function string percent_above(longint cost, longint reference);
+    return $sformatf("%0.2f %%", 100.0 * (real'(cost) / real'(reference) - 1.0));
+  endfunction
+
+  // Columns padded by hand, because field widths are not applied to every
+  // argument type
+  function string pad(string text, int width, bit left);
+    string spaces = "";
+    for (int i = text.len(); i < width; i++) spaces = {spaces, " "};
+    return left ? {text, spaces} : {spaces, text};
+  endfunction
+
+  function string rdcost_row(string source, string qp, string fast, string plain, string best,
+                             string above, string plain_above);
+    return {
+      pad(source, 12, 1),
+      pad(qp, 3, 0),
+      pad(fast, 13, 0),
+      pad(plain, 13, 0),
+      pad(best, 13, 0),
+      pad(above, 10, 0),
+      pad(plain_above, 10, 0)
+    };
+  endfunction
 
   // ===========================================================================
   // Self-test of the sinks and the scoreboard

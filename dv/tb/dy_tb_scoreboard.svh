@@ -6,6 +6,7 @@ class dy_tb_scoreboard;
 
   dy_tb_records    records;
   dy_tb_job        job;
+  dy_tb_cov        cov;
   int unsigned     qp_bd_offset;
 
   dy_tb_packet     expected         [2][NumTiles] [$];
@@ -220,6 +221,7 @@ class dy_tb_scoreboard;
       if (packet.kind[i] != BeatCu) continue;
       cu = packet.beat[i];
       count_modes(cu);
+      if (cov != null) cov.sample_cu(cu);
       for (int unsigned y = 0; y < dy_tb_records::cu_size(cu) / 8; y++) begin
         for (int unsigned x = 0; x < dy_tb_records::cu_size(cu) / 8; x++) begin
           x8 = cu[2:0] + x;
@@ -270,6 +272,8 @@ class dy_tb_scoreboard;
       y8   = 4 * (r / 2);
       flag = packet.beat[i][2];
       want = node_present(x0 + 8 * x8, y0 + 8 * y8) && size[y8][x8] < 32;
+      if (cov != null)
+        cov.sample_region(packet.beat[i], x0 + 8 * x8, y0 + 8 * y8, job.width, job.height);
       if (r != packet.region_of_beat[i]) begin
         error($sformatf(
               "syntax CTU (%0d,%0d): region beat %0d where region %0d was due",

@@ -3,7 +3,7 @@
 # =============================================================================
 
 TB_BUILD       := $(BUILD)/tb
-TB_FLAGS       := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 4
+TB_FLAGS       := --binary --timing --assert --coverage-user -Wno-fatal -Wno-lint -Wno-style -j 4
 TB_RUN         := bash dv/scripts/run_tests.sh
 TB_KNOWN       := dv/tb/known_issues.list
 TB_MODEL       := +incdir+dv/model dv/model/dy_model_pkg.sv
@@ -12,10 +12,12 @@ TB_DEFINE_10b  := -DDY_VARIANT_10B
 
 UNIT_PRED_SRC  := rtl/pkg/dy_pkg.sv -y rtl/pred -y rtl/common
 UNIT_RDO_SRC   := rtl/pkg/dy_pkg.sv rtl/rdo/dy_rdo_pkg.sv -y rtl/rdo -y rtl/common
+UNIT_PRUNE_SRC := rtl/pkg/dy_pkg.sv $(wildcard rtl/pruner/*_pkg.sv) -y rtl/pruner -y rtl/common
 
 # The build targets are pattern rules, which make skips for phony targets, so
 # only the test targets are declared phony
-.PHONY: test-tb test-tb-long test-tb-selftest test-unit test-dct
+.PHONY: test-tb test-tb-long test-tb-selftest test-tb-cov test-rdcost test-unit test-unit-pruner \
+  test-dct
 
 # -----------------------------------------------------------------------------
 # Top-level testbench, one model per variant, tests chosen by plusargs
@@ -38,6 +40,27 @@ test-tb-selftest: $(addprefix tb-build-,$(VARIANTS))
 	$(TB_RUN) $(TB_BUILD)/tb_8b/dy_tb_8b dv/tb/tests_selftest.list $(TB_BUILD)/logs_8b $(TB_KNOWN)
 	$(TB_RUN) $(TB_BUILD)/tb_10b/dy_tb_10b dv/tb/tests_selftest.list $(TB_BUILD)/logs_10b $(TB_KNOWN)
 
+# Covergroup bins over the default list, read from the merged coverage files
+test-tb-cov: test-tb
+	for variant in $(VARIANTS); do \
+	  files=$$(awk -v dir=$(TB_BUILD)/logs_$$variant '!/^#/ && NF >= 2 { print dir "/" $$1 "_" $$2 ".dat" }' dv/tb/tests.list); \
+	  verilator_coverage --write $(TB_BUILD)/cov_$$variant.dat $$files || exit 1; \
+	  echo "Covergroups, $$variant variant, default list"; \
+	  $(PYTHON) dv/scripts/cov_report.py $(TB_BUILD)/cov_$$variant.dat || exit 1; \
+	done
+
+# Summed RD cost against the exhaustive search, per source and QP
+test-rdcost: $(addprefix tb-build-,$(VARIANTS))
+	status=0; \
+	for variant in $(VARIANTS); do \
+	  TEST_TIMEOUT=3600 $(TB_RUN) $(TB_BUILD)/tb_$$variant/dy_tb_$$variant dv/tb/tests_rdcost.list \
+	    $(TB_BUILD)/logs_$$variant $(TB_KNOWN) || status=1; \
+	  for test in rdcost_35 rdcost_model_36; do \
+	    grep -h -e "^rdcost:" -e "^ERROR" $(TB_BUILD)/logs_$$variant/$$test.log || status=1; \
+	  done; \
+	done; \
+	exit $$status
+
 # -----------------------------------------------------------------------------
 # Unit testbenches
 # -----------------------------------------------------------------------------
@@ -51,6 +74,17 @@ unit-build-rdo-%:
 	mkdir -p $(TB_BUILD)
 	$(VERILATOR) $(TB_FLAGS) $(TB_DEFINE_$*) --top-module dy_unit_rdo_tb $(UNIT_RDO_SRC) \
 	  $(TB_MODEL) dv/unit/rdo/dy_unit_rdo_tb.sv -Mdir $(TB_BUILD)/unit_rdo_$* -o dy_unit_rdo_$*
+
+unit-build-pruner-%:
+	mkdir -p $(TB_BUILD)
+	$(VERILATOR) $(TB_FLAGS) $(TB_DEFINE_$*) --top-module dy_unit_pruner_tb $(UNIT_PRUNE_SRC) \
+	  $(TB_MODEL) dv/unit/pruner/dy_unit_pruner_tb.sv -Mdir $(TB_BUILD)/unit_pruner_$* \
+	  -o dy_unit_pruner_$*
+
+# Joins test-unit once the pruner is part of the design
+test-unit-pruner: $(addprefix unit-build-pruner-,$(VARIANTS))
+	$(TB_RUN) $(TB_BUILD)/unit_pruner_8b/dy_unit_pruner_8b dv/unit/pruner/tests.list $(TB_BUILD)/logs_unit_8b $(TB_KNOWN)
+	$(TB_RUN) $(TB_BUILD)/unit_pruner_10b/dy_unit_pruner_10b dv/unit/pruner/tests.list $(TB_BUILD)/logs_unit_10b $(TB_KNOWN)
 
 test-unit: test-dct $(addprefix unit-build-pred-,$(VARIANTS)) $(addprefix unit-build-rdo-,$(VARIANTS))
 	$(TB_RUN) $(TB_BUILD)/unit_pred_8b/dy_unit_pred_8b dv/unit/pred/tests.list $(TB_BUILD)/logs_unit_8b $(TB_KNOWN)
