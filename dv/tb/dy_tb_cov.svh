@@ -36,11 +36,17 @@ class dy_tb_cov;
     level_split: cross cp_level, cp_split;
   endgroup
 
-  // Forced nodes by level and number of children inside the picture
+  // Forced nodes by level and number of children inside the picture. A
+  // forced 16x16 node never has four, because widths and heights are
+  // multiples of 8.
   covergroup cg_forced with function sample (int level, int present);
-    cp_level: coverpoint level {bins node32 = {32}; bins node16 = {16};}
-    cp_present: coverpoint present {bins one = {1}; bins two = {2}; bins four = {4};}
-    level_present: cross cp_level, cp_present;
+    cp_node: coverpoint level * 10 + present {
+      bins node32_one = {321};
+      bins node32_two = {322};
+      bins node32_four = {324};
+      bins node16_one = {161};
+      bins node16_two = {162};
+    }
   endgroup
 
   function new();
