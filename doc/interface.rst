@@ -74,6 +74,8 @@ Address     Name              Access  Fields
 0x00C       STATUS            RO      [0] BUSY
 0x010       IRQ_ENABLE        RW      [0] DONE, [1] ERROR
 0x014       IRQ_STATUS        W1C     [0] DONE, [1] ERROR
+0x020       JOB_CYCLES        RO      [31:0] cycles with BUSY high
+0x024       PRED_BUSY         RO      [31:0] predictor-busy cycles
 0x040       LUMA_BASE_LO      RW      [31:0] luma plane base
 0x044       LUMA_BASE_HI      RW      [7:0] luma plane base [39:32]
 0x048       CB_BASE_LO        RW      [31:0]
@@ -129,6 +131,38 @@ little-endian word each in the 10-bit variant, with bits 15:10 ignored. The
 delta-QP map holds one signed byte per CTU in picture raster order at
 ``QPMAP_BASE + ctu_y × PicWidthInCtbs + ctu_x``. Bases and strides must be
 multiples of 16, and strides at least the row size in bytes.
+
+3.4 Cycle counters
+------------------
+
+JOB_CYCLES and PRED_BUSY measure the load of the predictor. Both are cleared
+to zero by a START write that starts a job, count in cycles in which BUSY is
+high, and then hold their values until the next job starts. A START write
+that is ignored because BUSY is high clears neither. Both reset to zero and
+wrap modulo 2\ :sup:`32`.
+
+JOB_CYCLES is incremented in every cycle in which BUSY is high. PRED_BUSY is
+incremented in every cycle in which BUSY is high and the predictor is busy.
+The predictor issues each pass as beats of up to 32 samples, one beat per
+cycle, and it is busy in the cycle after a beat issues. A beat that waits for
+an output credit or for the MD store counts only once it issues. The number
+of beats of a pass is given in the following table. Both candidates of a
+4×4 RMD pass share its beat.
+
+=============================================  =====
+Pass                                           Beats
+=============================================  =====
+4×4 block, luma or chroma                      1
+8×8 block, luma or chroma                      2
+16×16 block, luma or chroma                    8
+32×32 luma, one strip of eight rows            8
+=============================================  =====
+
+The predictor is idle when a job starts and when it ends, so after a job
+PRED_BUSY equals the number of beats of the job. A read returns the count
+as it stands in the first cycle of its access phase, without that cycle.
+Reads are served while BUSY is high, so the load over a window of a job can
+be measured from two reads of each counter.
 
 4 AXI4 Read Master
 ==================

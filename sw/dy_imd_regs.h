@@ -15,6 +15,8 @@
 #define DY_IMD_STATUS                            0x00Cu
 #define DY_IMD_IRQ_ENABLE                        0x010u
 #define DY_IMD_IRQ_STATUS                        0x014u
+#define DY_IMD_JOB_CYCLES                        0x020u
+#define DY_IMD_PRED_BUSY                         0x024u
 #define DY_IMD_LUMA_BASE_LO                      0x040u
 #define DY_IMD_LUMA_BASE_HI                      0x044u
 #define DY_IMD_CB_BASE_LO                        0x048u
@@ -78,6 +80,12 @@
 #define DY_IMD_IRQ_STATUS_DONE_MASK              0x00000001u
 #define DY_IMD_IRQ_STATUS_ERROR_SHIFT            1u
 #define DY_IMD_IRQ_STATUS_ERROR_MASK             0x00000002u
+
+#define DY_IMD_JOB_CYCLES_COUNT_SHIFT            0u
+#define DY_IMD_JOB_CYCLES_COUNT_MASK             0xFFFFFFFFu
+
+#define DY_IMD_PRED_BUSY_COUNT_SHIFT             0u
+#define DY_IMD_PRED_BUSY_COUNT_MASK              0xFFFFFFFFu
 
 #define DY_IMD_LUMA_BASE_LO_ADDR_SHIFT           0u
 #define DY_IMD_LUMA_BASE_LO_ADDR_MASK            0xFFFFFFFFu

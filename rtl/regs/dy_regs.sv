@@ -28,10 +28,7 @@ module dy_regs
     output logic busy_o,
     input  logic job_done_i,
 
-    // Cycle counters are not in the register map yet
-    /* verilator lint_off UNUSEDSIGNAL */
     input logic     pred_busy_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input logic     axi_error_i,
     input dy_addr_t axi_error_addr_i,
 
@@ -53,6 +50,8 @@ module dy_regs
   localparam apb_addr_t AddrStatus       = 12'h00C;
   localparam apb_addr_t AddrIrqEnable    = 12'h010;
   localparam apb_addr_t AddrIrqStatus    = 12'h014;
+  localparam apb_addr_t AddrJobCycles    = 12'h020;
+  localparam apb_addr_t AddrPredBusy     = 12'h024;
   localparam apb_addr_t AddrLumaBaseLo   = 12'h040;
   localparam apb_addr_t AddrLumaBaseHi   = 12'h044;
   localparam apb_addr_t AddrCbBaseLo     = 12'h048;
@@ -145,6 +144,8 @@ module dy_regs
   state_e                             state_q;
   logic                               start_q;
   logic            [             1:0] settle_q;
+  apb_data_t                          job_cycles_q;
+  apb_data_t                          pred_busy_q;
 
   // Kept for an error-address register that the map does not have yet
   /* verilator lint_off UNUSEDSIGNAL */
@@ -200,6 +201,8 @@ module dy_regs
       AddrStatus:       read_data = apb_data_t'(state_q != StIdle);
       AddrIrqEnable:    read_data = apb_data_t'(irq_enable_q);
       AddrIrqStatus:    read_data = apb_data_t'(irq_status_q);
+      AddrJobCycles:    read_data = job_cycles_q;
+      AddrPredBusy:     read_data = pred_busy_q;
       AddrLumaBaseLo:   read_data = luma_base_lo_q;
       AddrLumaBaseHi:   read_data = apb_data_t'(luma_base_hi_q);
       AddrCbBaseLo:     read_data = cb_base_lo_q;
@@ -527,6 +530,26 @@ module dy_regs
     end
   end
 
+  // ===========================================================================
+  // Cycle counters
+  // ===========================================================================
+
+  // Both count while BUSY is high and wrap at 2^32
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_cycles_q <= '0;
+      pred_busy_q  <= '0;
+    end else if (state_q == StIdle) begin
+      if (start_write) begin
+        job_cycles_q <= '0;
+        pred_busy_q  <= '0;
+      end
+    end else begin
+      job_cycles_q <= job_cycles_q + apb_data_t'(1);
+      pred_busy_q  <= pred_busy_q + apb_data_t'(pred_busy_i);
+    end
+  end
+
   assign start_o     = start_q;
   assign busy_o      = (state_q != StIdle);
   assign irq_done_o  = irq_status_q.done && irq_enable_q.done;
@@ -547,6 +570,8 @@ module dy_regs
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_q |=> !start_q);
   a_done_while_run :
   assert property (@(posedge clk_i) disable iff (!rst_ni) job_done_i |-> (state_q == StRun));
+  a_pred_within_job :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pred_busy_q <= job_cycles_q);
   a_locked_while_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni) busy_o |=> $stable(job_o));
 `endif
