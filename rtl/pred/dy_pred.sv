@@ -432,74 +432,66 @@ module dy_pred
   // Sample lanes
   // ===========================================================================
 
-  dy_sample_t [MainSize-1:0] pair_expanded;
-  dy_sample_t [MainSize-1:0] upper_main;
-  dy_sample_t [NumLanes-1:0] sample;
+  logic       [NumLanes-1:0][4:0] lane_x;
+  logic       [NumLanes-1:0][4:0] lane_y;
+  dy_sample_t [NumLanes-1:0]      sample;
 
   always_comb begin
-    pair_expanded = '0;
-    pair_expanded[MainLow-PairLow+:PairSize] = pair_q;
-  end
-
-  assign upper_main = quad_q ? pair_expanded : main_q;
-
-  for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane
-    logic [4:0] lane_x;
-    logic [4:0] lane_y;
-    mode_info_t lane_mode;
-
-    always_comb begin
+    for (int lane = 0; lane < NumLanes; lane++) begin
       case (beat_info.shape)
         ShapeQuad: begin
-          lane_x = 5'(lane % 4);
-          lane_y = 5'((lane % 16) / 4);
+          lane_x[lane] = 5'(lane % 4);
+          lane_y[lane] = 5'((lane % 16) / 4);
         end
         ShapeEight: begin
-          lane_x = 5'(lane % 8);
-          lane_y = 5'(lane / 8);
+          lane_x[lane] = 5'(lane % 8);
+          lane_y[lane] = 5'(lane / 8);
         end
         ShapeSixteen: begin
-          lane_x = 5'(lane % 16);
-          lane_y = 5'(lane / 16);
+          lane_x[lane] = 5'(lane % 16);
+          lane_y[lane] = 5'(lane / 16);
         end
         default: begin
-          lane_x = 5'(lane);
-          lane_y = 5'd0;
+          lane_x[lane] = 5'(lane);
+          lane_y[lane] = 5'd0;
         end
       endcase
-      lane_x = lane_x + origin_x;
-      lane_y = lane_y + origin_y;
-      lane_mode = (lane >= HalfLanes && beat_info.quad) ? beat_info.mode_info[1]
-                                                         : beat_info.mode_info[0];
+      lane_x[lane] = lane_x[lane] + origin_x;
+      lane_y[lane] = lane_y[lane] + origin_y;
     end
-
-    dy_pred_lane #(
-        .Cfg     (Cfg),
-        .MainLow (MainLow),
-        .MainSize(MainSize)
-    ) u_lane (
-        .clk_i         (clk_i),
-        .issue_i       (issue),
-        .x_i           (lane_x),
-        .y_i           (lane_y),
-        .level_i       (beat_info.pass.level),
-        .planar_i      (lane_mode.planar),
-        .dc_i          (lane_mode.dc),
-        .vertical_i    (lane_mode.vertical),
-        .angle_i       (lane_mode.angle),
-        .edge_filter_i (beat_info.edge_filter),
-        .tap_en_i      (m_valid_q),
-        .main_i        ((lane >= HalfLanes) ? upper_main : main_q),
-        .product_en_i  (p_valid_q),
-        .top_right_i   (p_beat_q.info.top_right),
-        .bottom_left_i (p_beat_q.info.bottom_left),
-        .sample_en_i   (s_valid_q),
-        .sample_level_i(s_beat_q.info.pass.level),
-        .corner_i      (s_beat_q.info.corner),
-        .dc_value_i    (s_beat_q.info.dc_value),
-        .sample_o      (sample[lane])
-    );
   end
+
+  dy_pred_array #(
+      .Cfg     (Cfg),
+      .MainLow (MainLow),
+      .MainSize(MainSize),
+      .PairLow (PairLow),
+      .PairSize(PairSize)
+  ) u_array (
+      .clk_i         (clk_i),
+      .issue_i       (issue),
+      .x_i           (lane_x),
+      .y_i           (lane_y),
+      .level_i       (beat_info.pass.level),
+      .quad_i        (beat_info.quad),
+      .planar_i      ({beat_info.mode_info[1].planar, beat_info.mode_info[0].planar}),
+      .dc_i          ({beat_info.mode_info[1].dc, beat_info.mode_info[0].dc}),
+      .vertical_i    ({beat_info.mode_info[1].vertical, beat_info.mode_info[0].vertical}),
+      .angle_i       ({beat_info.mode_info[1].angle, beat_info.mode_info[0].angle}),
+      .edge_filter_i (beat_info.edge_filter),
+      .tap_en_i      (m_valid_q),
+      .tap_quad_i    (quad_q),
+      .main_i        (main_q),
+      .pair_i        (pair_q),
+      .product_en_i  (p_valid_q),
+      .top_right_i   (p_beat_q.info.top_right),
+      .bottom_left_i (p_beat_q.info.bottom_left),
+      .sample_en_i   (s_valid_q),
+      .sample_level_i(s_beat_q.info.pass.level),
+      .corner_i      (s_beat_q.info.corner),
+      .dc_value_i    (s_beat_q.info.dc_value),
+      .sample_o      (sample)
+  );
 
   // ===========================================================================
   // Originals

@@ -6,26 +6,32 @@ module dy_pred_lane
   import dy_pkg::*;
 #(
     parameter  dy_cfg_t     Cfg        = DyCfg10bit,
-    parameter  int unsigned MainLow    = 32,
-    parameter  int unsigned MainSize   = 98,
+    parameter  int unsigned Position   = 0,
+    // Lane k of a group reads within k samples of the group's first lane
+    localparam int unsigned Reach      = 2 * Position + 2,
     localparam int unsigned IndexWidth = 8
 ) (
     input logic clk_i,
 
     // Issue stage
-    input logic              issue_i,
-    input logic        [4:0] x_i,
-    input logic        [4:0] y_i,
-    input dy_level_t         level_i,
-    input logic              planar_i,
-    input logic              dc_i,
-    input logic              vertical_i,
-    input logic signed [6:0] angle_i,
-    input logic              edge_filter_i,
+    input  logic                         issue_i,
+    input  logic        [           4:0] x_i,
+    input  logic        [           4:0] y_i,
+    input  dy_level_t                    level_i,
+    input  logic                         planar_i,
+    input  logic                         dc_i,
+    input  logic                         vertical_i,
+    input  logic signed [           6:0] angle_i,
+    input  logic                         edge_filter_i,
+    output logic signed [IndexWidth-1:0] index_o,
+    output logic        [           4:0] side_o,
+    input  logic signed [IndexWidth-1:0] base_index_i,
+    input  logic        [           4:0] base_side_i,
 
     // Tap stage
-    input logic                      tap_en_i,
-    input dy_sample_t [MainSize-1:0] main_i,
+    input logic                    tap_en_i,
+    input dy_sample_t [ Reach-1:0] reach_i,
+    input dy_sample_t [Position:0] side_reach_i,
 
     // Product stage
     input logic       product_en_i,
@@ -58,6 +64,12 @@ module dy_pred_lane
   typedef logic [5:0] weight_t;
   typedef logic [15:0] product_t;
 
+  localparam int unsigned OffsetWidth = 4;
+  localparam int unsigned SideWidth = 3;
+
+  typedef logic [OffsetWidth-1:0] offset_t;
+  typedef logic [SideWidth-1:0] side_offset_t;
+
   localparam int unsigned SumWidth = 18;
   localparam dy_sample_t MaxSample = dy_sample_t'((1 << Cfg.BitDepth) - 1);
 
@@ -68,22 +80,24 @@ module dy_pred_lane
   // Issue stage: reference indices and weights
   // ===========================================================================
 
-  logic        [ 4:0] along;
-  logic        [ 4:0] across;
-  logic signed [11:0] angle_product;
-  logic signed [ 6:0] int_offset;
-  logic        [ 4:0] fraction;
-  logic        [ 5:0] block_size;
-  logic               edge_sample;
-  index_t             index0_d;
-  index_t             index1_d;
-  op_e                op_d;
-  weight_t     [ 3:0] weight_d;
+  logic         [ 4:0] along;
+  logic         [ 4:0] across;
+  logic signed  [11:0] angle_product;
+  logic signed  [ 6:0] int_offset;
+  logic         [ 4:0] fraction;
+  logic         [ 5:0] block_size;
+  logic                edge_sample;
+  op_e                 op_d;
+  weight_t      [ 3:0] weight_d;
+  logic                side_tap;
+  offset_t             offset_d;
+  side_offset_t        side_offset_d;
 
-  index_t             index0_q;
-  index_t             index1_q;
-  op_e                op_m_q;
-  weight_t     [ 3:0] weight_m_q;
+  offset_t             offset_q;
+  side_offset_t        side_offset_q;
+  logic                side_tap_q;
+  op_e                 op_m_q;
+  weight_t      [ 3:0] weight_m_q;
 
   always_comb begin
     along         = vertical_i ? x_i : y_i;
@@ -94,15 +108,17 @@ module dy_pred_lane
     block_size    = 6'd4 << level_i;
     edge_sample   = edge_filter_i && (angle_i == 7'sd0) && (along == 5'd0);
 
-    index0_d      = index_t'({3'd0, along}) + index_t'(int_offset) + index_t'(1);
-    index1_d      = index0_d + index_t'(1);
+    index_o       = index_t'({3'd0, along}) + index_t'(int_offset) + index_t'(1);
+    side_o        = across;
+    side_tap      = 1'b0;
     op_d          = OpAngular;
     weight_d      = '0;
 
     if (planar_i || dc_i) begin
       // Planar and DC read top[x] on tap 0 and left[y] on tap 1
-      index0_d = index_t'({3'd0, x_i}) + index_t'(1);
-      index1_d = index_t'(-1) - index_t'({3'd0, y_i});
+      index_o  = index_t'({3'd0, x_i}) + index_t'(1);
+      side_o   = y_i;
+      side_tap = 1'b1;
     end
 
     if (planar_i) begin
@@ -124,19 +140,24 @@ module dy_pred_lane
       end
     end else if (edge_sample) begin
       op_d     = OpEdge;
-      index1_d = index_t'(-1) - index_t'({3'd0, across});
+      side_tap = 1'b1;
     end else begin
       weight_d[0] = 6'd32 - {1'b0, fraction};
       weight_d[1] = {1'b0, fraction};
     end
   end
 
+  // Offsets into the group windows
+  assign offset_d      = offset_t'(index_o - base_index_i + index_t'(Position));
+  assign side_offset_d = side_offset_t'(side_o - base_side_i);
+
   always_ff @(posedge clk_i) begin
     if (issue_i) begin
-      index0_q   <= index0_d;
-      index1_q   <= index1_d;
-      op_m_q     <= op_d;
-      weight_m_q <= weight_d;
+      offset_q      <= offset_d;
+      side_offset_q <= side_offset_d;
+      side_tap_q    <= side_tap;
+      op_m_q        <= op_d;
+      weight_m_q    <= weight_d;
     end
   end
 
@@ -151,17 +172,8 @@ module dy_pred_lane
   op_e              op_p_q;
   weight_t    [3:0] weight_p_q;
 
-  function automatic dy_sample_t pick(dy_sample_t [MainSize-1:0] main, index_t index);
-    int signed position;
-    position = int'(index) + int'(MainLow);
-    if (position < 0 || position >= int'(MainSize)) begin
-      return '0;
-    end
-    return main[position];
-  endfunction
-
-  assign tap0_d = pick(main_i, index0_q);
-  assign tap1_d = pick(main_i, index1_q);
+  assign tap0_d = reach_i[offset_q];
+  assign tap1_d = side_tap_q ? side_reach_i[side_offset_q] : reach_i[offset_q+offset_t'(1)];
 
   always_ff @(posedge clk_i) begin
     if (tap_en_i) begin
@@ -256,11 +268,13 @@ module dy_pred_lane
 
   // verilog_format: off
 `ifndef SYNTHESIS
-  // Both taps lie on the main reference, so pick() never falls back to zero
-  a_tap_range :
-  assert property (@(posedge clk_i)
-    tap_en_i |-> int'(index0_q) >= -int'(MainLow) && int'(index0_q) < int'(MainSize - MainLow)
-              && int'(index1_q) >= -int'(MainLow) && int'(index1_q) < int'(MainSize - MainLow));
+  a_offset_reach :
+  assert property (@(posedge clk_i) tap_en_i |-> 32'(offset_q) <= 2 * Position);
+
+  if (Position < (1 << SideWidth) - 1) begin : g_side_reach
+    a_side_reach :
+    assert property (@(posedge clk_i) tap_en_i |-> 32'(side_offset_q) <= Position);
+  end
 `endif
 // verilog_format: on
 

@@ -137,8 +137,15 @@ module dy_unit_pred_tb;
   int           rmd_seen;
   int           beats_checked;
   dy_rmd_rsp_t  rmd_last;
+  longint       busy_expected;
+  longint       busy_cycles;
 
   always_ff @(posedge clk) cycle <= cycle + 1;
+
+  // Predictor-busy cycles, one per beat of every pass
+  always_ff @(posedge clk) begin
+    if (rst_n && busy) busy_cycles <= busy_cycles + 1;
+  end
 
   function automatic void fail(string text);
     errors++;
@@ -230,6 +237,7 @@ module dy_unit_pred_tb;
           value.strip, value.last);
     end
     passes_sent++;
+    busy_expected += value.level == Level4 ? 1 : value.level == Level8 ? 2 : 8;
     if (serial) wait_idle(passes_sent);
   endtask
 
@@ -523,6 +531,8 @@ module dy_unit_pred_tb;
     passes_done = 0;
     rmd_seen = 0;
     beats_checked = 0;
+    busy_expected = 0;
+    busy_cycles = 0;
     md_ready_percent = test == "stall" ? 40 : 100;
     rst_n = 1'b1;
     pass_valid = 1'b0;
@@ -574,6 +584,10 @@ module dy_unit_pred_tb;
     $display("%0d passes, %0d shortlists, %0d prediction beats checked", passes_done, rmd_seen,
              beats_checked);
     if (beats_checked == 0 || rmd_seen == 0) fail("nothing was checked");
+    if (busy_cycles != busy_expected) begin
+      fail($sformatf("predictor busy for %0d cycles, expected %0d beats", busy_cycles,
+                     busy_expected));
+    end
     $display("TEST %s %s: %0d errors", test, errors == 0 ? "PASSED" : "FAILED", errors);
     if (errors != 0) $fatal(1, "test %s failed", test);
     $finish;
