@@ -20,6 +20,7 @@ rtl/packer/dy_packer.sv
 rtl/pred/dy_pred.sv
 rtl/pred/dy_pred_ctx.sv
 rtl/pred/dy_pred_array.sv
+rtl/pred/dy_pred_issue.sv
 rtl/pred/dy_pred_lane.sv
 rtl/pred/dy_pred_short.sv
 rtl/pred/dy_satd.sv

@@ -56,12 +56,10 @@ module dy_pred
   localparam int unsigned OutDepth = 6;
   localparam int unsigned RateWidth = LambdaSatdW;
   localparam int unsigned ResidualWidth = SampleWidth + 1;
-  localparam int unsigned CreditWidth = 3;
   localparam int unsigned NumRdoCand = Cfg.NumRdoCand;
 
   typedef logic [RateWidth-1:0] rate_t;
   typedef logic [ResidualWidth-1:0] residual_t;
-  typedef logic [CreditWidth-1:0] credit_t;
   typedef logic [2:0] beat_index_t;
 
   typedef enum logic [1:0] {
@@ -268,118 +266,40 @@ module dy_pred
   // Beat issue
   // ===========================================================================
 
-  logic                       current_valid_q;
-  pass_info_t                 current_q;
-  beat_index_t                current_index_q;
-  logic                       beat_valid;
-  pass_info_t                 beat_info;
-  beat_index_t                beat_index;
-  beat_t                      beat;
-  logic        [         4:0] origin_x;
-  logic        [         4:0] origin_y;
-  logic        [         1:0] beat_pushes;
-  logic                       credit_ok;
-  logic                       issue;
-  credit_t                    credit_q;
-  credit_t                    credit_drained;
-  dy_sample_t  [MainSize-1:0] main_q;
-  dy_sample_t  [PairSize-1:0] pair_q;
-  logic                       quad_q;
+  logic                      issue;
+  beat_t                     beat;
+  logic       [         4:0] origin_x;
+  logic       [         4:0] origin_y;
+  dy_sample_t [MainSize-1:0] main_q;
+  dy_sample_t [PairSize-1:0] pair_q;
+  logic                      quad_q;
 
-  assign beat_valid = current_valid_q || ctx_valid;
-  assign beat_info  = current_valid_q ? current_q : ctx_head.info;
-  assign beat_index = current_valid_q ? current_index_q : '0;
+  dy_pred_issue #(
+      .info_t  (pass_info_t),
+      .beat_t  (beat_t),
+      .OutDepth(OutDepth)
+  ) u_issue (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .ctx_valid_i   (ctx_valid),
+      .ctx_info_i    (ctx_head.info),
+      .ctx_pop_o     (ctx_pop),
+      .md_req_valid_o(md_req_valid_o),
+      .md_req_ready_i(md_req_ready_i),
+      .md_req_o      (md_req_o),
+      .issue_o       (issue),
+      .beat_o        (beat),
+      .origin_x_o    (origin_x),
+      .origin_y_o    (origin_y)
+  );
 
-  // Beat origin in the block
-  always_comb begin
-    logic [1:0] strip;
-    strip    = beat_info.pass.strip;
-    origin_x = '0;
-    origin_y = '0;
-    case (beat_info.pass.level)
-      Level4: begin
-        origin_x = '0;
-        origin_y = '0;
-      end
-      Level8: begin
-        origin_y = {2'd0, beat_index[0], 2'd0};
-      end
-      Level16: begin
-        if (beat_info.rmd) begin
-          origin_x = {1'b0, beat_index[1], 3'd0};
-          origin_y = {1'b0, beat_index[2], beat_index[0], 2'd0};
-        end else begin
-          origin_y = {1'b0, beat_index, 1'b0};
-        end
-      end
-      default: begin
-        if (beat_info.rmd) begin
-          origin_x = {beat_index[2:1], 3'd0};
-          origin_y = {strip, beat_index[0], 2'd0};
-        end else begin
-          origin_y = {strip, beat_index};
-        end
-      end
-    endcase
-  end
 
-  always_comb begin
-    beat.info    = beat_info;
-    beat.wr_beat = {2'd0, beat_index};
-    if (!beat_info.rmd && beat_info.pass.level == Level32) begin
-      beat.wr_beat = {beat_info.pass.strip, beat_index};
-    end
-    beat.last = (beat_index == beat_info.last_beat);
-    beat.push = !beat_info.rmd || (beat_info.pass.level <= Level8);
-    beat.pushes_two = beat_info.quad && beat_info.second;
-    beat.bottom = beat_index[0];
-    beat.add_rate   = beat_info.quad
-                    || (beat_index == 3'd1
-                        && (beat_info.pass.level != Level32 || beat_info.pass.strip == 2'd0));
-    beat_pushes = beat.push ? (beat.pushes_two ? 2'd2 : 2'd1) : 2'd0;
-  end
-
-  // The output FIFO drains one write per cycle and has no back pressure.
-  // credit_q predicts its occupancy, counted in writes, when the beat issued
-  // now reaches it, so a beat issues only if that write still fits.
-  assign credit_drained = credit_q - credit_t'(credit_q != '0);
-  assign credit_ok      = (32'(credit_drained) + 32'(beat_pushes)) <= OutDepth - 1;
-
-  assign md_req_valid_o = beat_valid && credit_ok && beat_info.rmd;
-  assign issue          = beat_valid && credit_ok && (!beat_info.rmd || md_req_ready_i);
-  assign ctx_pop        = issue && !current_valid_q;
-
-  always_comb begin
-    md_req_o.tile  = beat_info.pass.tile;
-    md_req_o.plane = PlaneY;
-    md_req_o.blk_x = beat_info.pass.x4[3:1] + origin_x[4:3];
-    md_req_o.blk_y = beat_info.pass.y4 + 4'(origin_y[4:2]);
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      current_valid_q <= 1'b0;
-      current_index_q <= '0;
-      credit_q        <= '0;
-    end else begin
-      credit_q <= credit_drained + (issue ? credit_t'(beat_pushes) : '0);
-      if (issue) begin
-        if (beat.last) begin
-          current_valid_q <= 1'b0;
-        end else begin
-          current_valid_q <= 1'b1;
-          current_index_q <= beat_index + 3'd1;
-        end
-      end
-    end
-  end
-
+  // Pass references, held from the first beat of a pass
   always_ff @(posedge clk_i) begin
     if (ctx_pop) begin
-      current_q <= ctx_head.info;
-      main_q    <= ctx_head.main;
-      pair_q    <= ctx_head.pair;
-      quad_q    <= ctx_head.info.quad;
+      main_q <= ctx_head.main;
+      pair_q <= ctx_head.pair;
+      quad_q <= ctx_head.info.quad;
     end
   end
 
@@ -438,7 +358,7 @@ module dy_pred
 
   always_comb begin
     for (int lane = 0; lane < NumLanes; lane++) begin
-      case (beat_info.shape)
+      case (beat.info.shape)
         ShapeQuad: begin
           lane_x[lane] = 5'(lane % 4);
           lane_y[lane] = 5'((lane % 16) / 4);
@@ -472,13 +392,13 @@ module dy_pred
       .issue_i       (issue),
       .x_i           (lane_x),
       .y_i           (lane_y),
-      .level_i       (beat_info.pass.level),
-      .quad_i        (beat_info.quad),
-      .planar_i      ({beat_info.mode_info[1].planar, beat_info.mode_info[0].planar}),
-      .dc_i          ({beat_info.mode_info[1].dc, beat_info.mode_info[0].dc}),
-      .vertical_i    ({beat_info.mode_info[1].vertical, beat_info.mode_info[0].vertical}),
-      .angle_i       ({beat_info.mode_info[1].angle, beat_info.mode_info[0].angle}),
-      .edge_filter_i (beat_info.edge_filter),
+      .level_i       (beat.info.pass.level),
+      .quad_i        (beat.info.quad),
+      .planar_i      ({beat.info.mode_info[1].planar, beat.info.mode_info[0].planar}),
+      .dc_i          ({beat.info.mode_info[1].dc, beat.info.mode_info[0].dc}),
+      .vertical_i    ({beat.info.mode_info[1].vertical, beat.info.mode_info[0].vertical}),
+      .angle_i       ({beat.info.mode_info[1].angle, beat.info.mode_info[0].angle}),
+      .edge_filter_i (beat.info.edge_filter),
       .tap_en_i      (m_valid_q),
       .tap_quad_i    (quad_q),
       .main_i        (main_q),
@@ -672,8 +592,6 @@ module dy_pred
     pass_valid_i && !pass_ready_o |=> pass_valid_i && $stable(pass_i));
   a_ctx_room : assert property (@(posedge clk_i) disable iff (!rst_ni)
     ctx_push |-> ctx_ready);
-  a_md_stable : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    md_req_valid_o && !md_req_ready_i |=> md_req_valid_o && $stable(md_req_o));
   a_md_answer : assert property (@(posedge clk_i) disable iff (!rst_ni)
     md_rsp_valid_i == (p_valid_q && p_beat_q.info.rmd));
   a_out_room : assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -683,8 +601,8 @@ module dy_pred
   a_list_length : assert property (@(posedge clk_i) disable iff (!rst_ni)
     build_valid_q && ctx_in.info.rmd |-> ref_rsp_i.cand.num <= 3'(MaxCand)
                                      && 32'(ref_rsp_i.cand.num) >= NumRdoCand);
-  a_credit_bound : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    32'(credit_q) <= OutDepth - 1 && 32'(out_count) <= OutDepth - 1);
+  a_out_bound : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    32'(out_count) <= OutDepth - 1);
 
   // Writes pushed up to the last beat of each pass, checked at its pass_done
   int unsigned writes_in;
