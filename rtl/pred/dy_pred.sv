@@ -55,10 +55,13 @@ module dy_pred
   localparam int unsigned CtxDepth = 3;
   localparam int unsigned OutDepth = 6;
   localparam int unsigned RateWidth = LambdaSatdW;
+  localparam int unsigned PartWidth = SampleWidth + 3;
+  localparam int unsigned DcWidth = PartWidth + 4;
   localparam int unsigned ResidualWidth = SampleWidth + 1;
   localparam int unsigned NumRdoCand = Cfg.NumRdoCand;
 
   typedef logic [RateWidth-1:0] rate_t;
+  typedef logic [PartWidth-1:0] part_t;
   typedef logic [ResidualWidth-1:0] residual_t;
   typedef logic [2:0] beat_index_t;
 
@@ -90,6 +93,9 @@ module dy_pred
     dy_sample_t       top_right;
     dy_sample_t       bottom_left;
     dy_sample_t       dc_value;
+    part_t [7:0]      dc_part;
+    dy_lambda_satd_t  lambda_satd;
+    dy_weight_t [1:0] bits;
     rate_t [1:0]      rate;
     dy_mode_t [2:0]   mpm;
     logic [2:0]       num;
@@ -185,14 +191,13 @@ module dy_pred
       .MainSize (MainSize),
       .PairLow  (PairLow),
       .PairSize (PairSize),
-      .RateWidth(RateWidth)
+      .PartWidth(PartWidth)
   ) u_ctx (
       .kind_i        (build_pass_q.kind),
       .level_i       (build_pass_q.level),
       .cand_i        (build_pass_q.cand),
       .mode_i        (build_pass_q.mode),
       .ref_i         (ref_rsp_i),
-      .lambda_satd_i (ctu_ctx_i[build_pass_q.tile].lambda_satd),
       .weight_mpm0_i (weights_i.mpm0),
       .weight_mpm12_i(weights_i.mpm12),
       .weight_rem_i  (weights_i.rem),
@@ -210,14 +215,17 @@ module dy_pred
       .corner_o      (ctx_in.info.corner),
       .top_right_o   (ctx_in.info.top_right),
       .bottom_left_o (ctx_in.info.bottom_left),
-      .dc_value_o    (ctx_in.info.dc_value),
-      .rate_o        (ctx_in.info.rate)
+      .dc_part_o     (ctx_in.info.dc_part),
+      .bits_o        (ctx_in.info.bits)
   );
 
   always_comb begin
-    ctx_in.info.pass = build_pass_q;
-    ctx_in.info.mpm  = ref_rsp_i.cand.mpm;
-    ctx_in.info.num  = ref_rsp_i.cand.num;
+    ctx_in.info.pass        = build_pass_q;
+    ctx_in.info.lambda_satd = ctu_ctx_i[build_pass_q.tile].lambda_satd;
+    ctx_in.info.dc_value    = '0;
+    ctx_in.info.rate        = '0;
+    ctx_in.info.mpm         = ref_rsp_i.cand.mpm;
+    ctx_in.info.num         = ref_rsp_i.cand.num;
     for (int h = 0; h < 2; h++) begin
       ctx_in.info.mode_info[h].planar   = build_planar[h];
       ctx_in.info.mode_info[h].dc       = build_dc[h];
@@ -333,12 +341,34 @@ module dy_pred
     end
   end
 
+  // DC value and mode-bit rates of the pass, finished in the tap stage
+  logic       [DcWidth-1:0] dc_sum;
+  dy_sample_t               dc_value;
+  rate_t      [        1:0] rate;
+
+  always_comb begin
+    dc_sum = DcWidth'(7'd4 << m_beat_q.info.pass.level);
+    for (int part = 0; part < 8; part++) begin
+      dc_sum = dc_sum + DcWidth'(m_beat_q.info.dc_part[part]);
+    end
+    dc_value = dy_sample_t'(dc_sum >> (3'(m_beat_q.info.pass.level) + 3'd3));
+
+    for (int h = 0; h < 2; h++) begin
+      logic [LambdaSatdW+WeightWidth-1:0] product;
+      product = (LambdaSatdW + WeightWidth)'(m_beat_q.info.lambda_satd)
+              * (LambdaSatdW + WeightWidth)'(m_beat_q.info.bits[h]);
+      rate[h] = RateWidth'(product >> 12);
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (issue) begin
       m_beat_q <= beat;
     end
     if (m_valid_q) begin
-      p_beat_q <= m_beat_q;
+      p_beat_q               <= m_beat_q;
+      p_beat_q.info.dc_value <= dc_value;
+      p_beat_q.info.rate     <= rate;
     end
     if (p_valid_q) begin
       s_beat_q <= p_beat_q;

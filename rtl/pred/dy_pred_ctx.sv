@@ -9,17 +9,16 @@ module dy_pred_ctx
     parameter int unsigned MainSize  = 98,
     parameter int unsigned PairLow   = 4,
     parameter int unsigned PairSize  = 14,
-    parameter int unsigned RateWidth = LambdaSatdW
+    parameter int unsigned PartWidth = SampleWidth + 3
 ) (
-    input dy_pass_kind_e   kind_i,
-    input dy_level_t       level_i,
-    input dy_cand_idx_t    cand_i,
-    input dy_mode_t        mode_i,
-    input dy_ref_set_t     ref_i,
-    input dy_lambda_satd_t lambda_satd_i,
-    input dy_weight_t      weight_mpm0_i,
-    input dy_weight_t      weight_mpm12_i,
-    input dy_weight_t      weight_rem_i,
+    input dy_pass_kind_e kind_i,
+    input dy_level_t     level_i,
+    input dy_cand_idx_t  cand_i,
+    input dy_mode_t      mode_i,
+    input dy_ref_set_t   ref_i,
+    input dy_weight_t    weight_mpm0_i,
+    input dy_weight_t    weight_mpm12_i,
+    input dy_weight_t    weight_rem_i,
 
     output dy_sample_t [MainSize-1:0]                main_o,
     output dy_sample_t [PairSize-1:0]                pair_o,
@@ -35,8 +34,8 @@ module dy_pred_ctx
     output dy_sample_t                               corner_o,
     output dy_sample_t                               top_right_o,
     output dy_sample_t                               bottom_left_o,
-    output dy_sample_t                               dc_value_o,
-    output logic       [         1:0][RateWidth-1:0] rate_o
+    output logic       [         7:0][PartWidth-1:0] dc_part_o,
+    output dy_weight_t [         1:0]                bits_o
 );
 
   typedef struct packed {
@@ -153,17 +152,14 @@ module dy_pred_ctx
   // Context
   // ===========================================================================
 
-  dy_cand_list_t                          cand;
-  dy_ref_line_t                           line;
-  mode_info_t    [             1:0]       mode_info;
-  logic                                   luma;
-  logic                                   use_filtered;
-  logic          [            16:0]       dc_sum;
-  logic          [2*RegionSize-1:0][16:0] dc_terms;
-
+  dy_cand_list_t                cand;
+  dy_ref_line_t                 line;
+  mode_info_t    [         1:0] mode_info;
+  logic                         luma;
+  logic                         use_filtered;
   // Only main[-4..9] of the second 4x4 mode is kept
   /* verilator lint_off UNUSEDSIGNAL */
-  dy_sample_t    [    MainSize-1:0]       pair_main;
+  dy_sample_t    [MainSize-1:0] pair_main;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign cand = ref_i.cand;
@@ -193,32 +189,28 @@ module dy_pred_ctx
     pair_main = build_main(line, mode_info[1]);
     pair_o = pair_main[MainLow-PairLow+:PairSize];
 
-    // Balanced adder tree over the top and left samples of the block
-    for (int k = 0; k < RegionSize; k++) begin
-      logic in_block;
-      in_block               = k < (4 << level_i);
-      dc_terms[k]            = in_block ? 17'(line.top[k]) : '0;
-      dc_terms[RegionSize+k] = in_block ? 17'(line.left[k]) : '0;
-    end
-    for (int width = RegionSize; width >= 1; width = width / 2) begin
-      for (int k = 0; k < width; k++) begin
-        dc_terms[k] = dc_terms[2*k] + dc_terms[2*k+1];
+    // DC partial sums of eight samples, always over the unfiltered line
+    for (int part = 0; part < 8; part++) begin
+      dc_part_o[part] = '0;
+      for (int k = 0; k < 8; k++) begin
+        int unsigned position;
+        dy_sample_t  term;
+        position = 8 * (part % 4) + k;
+        term     = (part < 4) ? ref_i.raw.top[position] : ref_i.raw.left[position];
+        if (position >= (4 << level_i)) begin
+          term = '0;
+        end
+        dc_part_o[part] = dc_part_o[part] + PartWidth'(term);
       end
     end
-    dc_sum        = dc_terms[0] + 17'(7'd4 << level_i);
 
     edge_filter_o = luma && (level_i != Level32);
     corner_o      = line.corner;
     top_right_o   = line.top[4<<level_i];
     bottom_left_o = line.left[4<<level_i];
-    dc_value_o    = dy_sample_t'(dc_sum >> (3'(level_i) + 3'd3));
 
     for (int h = 0; h < 2; h++) begin
-      logic [LambdaSatdW+WeightWidth-1:0] product;
-      product = (LambdaSatdW + WeightWidth)'(lambda_satd_i)
-              * (LambdaSatdW + WeightWidth)'(mode_bits(mode_o[h], cand.mpm, weight_mpm0_i,
-                                                       weight_mpm12_i, weight_rem_i));
-      rate_o[h] = RateWidth'(product >> 12);
+      bits_o[h] = mode_bits(mode_o[h], cand.mpm, weight_mpm0_i, weight_mpm12_i, weight_rem_i);
     end
   end
 
