@@ -278,9 +278,10 @@ module dy_pred
   beat_t                     beat;
   logic       [         4:0] origin_x;
   logic       [         4:0] origin_y;
+  dy_sample_t [MainSize-1:0] next_main_q;
+  dy_sample_t [PairSize-1:0] next_pair_q;
   dy_sample_t [MainSize-1:0] main_q;
   dy_sample_t [PairSize-1:0] pair_q;
-  logic                      quad_q;
 
   dy_pred_issue #(
       .info_t  (pass_info_t),
@@ -301,25 +302,19 @@ module dy_pred
       .origin_y_o    (origin_y)
   );
 
-
-  // Pass references, held from the first beat of a pass
-  always_ff @(posedge clk_i) begin
-    if (ctx_pop) begin
-      main_q <= ctx_head.main;
-      pair_q <= ctx_head.pair;
-      quad_q <= ctx_head.info.quad;
-    end
-  end
-
   // ===========================================================================
   // Beat pipeline
   // ===========================================================================
 
-  // Stages: tap (m), product (p), sample (s), residual (r)
-  logic  m_valid_q;
-  logic  p_valid_q;
-  logic  s_valid_q;
-  logic  r_valid_q;
+  // Stages: index (x), tap (m), product (p), sample (s), residual (r)
+  logic x_valid_q;
+  logic m_valid_q;
+  logic p_valid_q;
+  logic s_valid_q;
+  logic r_valid_q;
+  beat_t x_beat_q;
+  logic [4:0] x_origin_x_q;
+  logic [4:0] x_origin_y_q;
   beat_t m_beat_q;
   beat_t p_beat_q;
   beat_t s_beat_q;
@@ -327,13 +322,15 @@ module dy_pred
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      x_valid_q <= 1'b0;
       m_valid_q <= 1'b0;
       p_valid_q <= 1'b0;
       s_valid_q <= 1'b0;
       r_valid_q <= 1'b0;
       busy_o    <= 1'b0;
     end else begin
-      m_valid_q <= issue;
+      x_valid_q <= issue;
+      m_valid_q <= x_valid_q;
       p_valid_q <= m_valid_q;
       s_valid_q <= p_valid_q;
       r_valid_q <= s_valid_q;
@@ -363,7 +360,12 @@ module dy_pred
 
   always_ff @(posedge clk_i) begin
     if (issue) begin
-      m_beat_q <= beat;
+      x_beat_q     <= beat;
+      x_origin_x_q <= origin_x;
+      x_origin_y_q <= origin_y;
+    end
+    if (x_valid_q) begin
+      m_beat_q <= x_beat_q;
     end
     if (m_valid_q) begin
       p_beat_q               <= m_beat_q;
@@ -378,6 +380,20 @@ module dy_pred
     end
   end
 
+  // Pass references. The next pass can issue before the last beat of the
+  // previous one reaches the tap stage, so its references wait one stage in
+  // a second register.
+  always_ff @(posedge clk_i) begin
+    if (ctx_pop) begin
+      next_main_q <= ctx_head.main;
+      next_pair_q <= ctx_head.pair;
+    end
+    if (x_valid_q && x_beat_q.wr_beat[2:0] == '0) begin
+      main_q <= next_main_q;
+      pair_q <= next_pair_q;
+    end
+  end
+
   // ===========================================================================
   // Sample lanes
   // ===========================================================================
@@ -388,7 +404,7 @@ module dy_pred
 
   always_comb begin
     for (int lane = 0; lane < NumLanes; lane++) begin
-      case (beat.info.shape)
+      case (x_beat_q.info.shape)
         ShapeQuad: begin
           lane_x[lane] = 5'(lane % 4);
           lane_y[lane] = 5'((lane % 16) / 4);
@@ -406,8 +422,8 @@ module dy_pred
           lane_y[lane] = 5'd0;
         end
       endcase
-      lane_x[lane] = lane_x[lane] + origin_x;
-      lane_y[lane] = lane_y[lane] + origin_y;
+      lane_x[lane] = lane_x[lane] + x_origin_x_q;
+      lane_y[lane] = lane_y[lane] + x_origin_y_q;
     end
   end
 
@@ -419,18 +435,18 @@ module dy_pred
       .PairSize(PairSize)
   ) u_array (
       .clk_i         (clk_i),
-      .issue_i       (issue),
+      .issue_i       (x_valid_q),
       .x_i           (lane_x),
       .y_i           (lane_y),
-      .level_i       (beat.info.pass.level),
-      .quad_i        (beat.info.quad),
-      .planar_i      ({beat.info.mode_info[1].planar, beat.info.mode_info[0].planar}),
-      .dc_i          ({beat.info.mode_info[1].dc, beat.info.mode_info[0].dc}),
-      .vertical_i    ({beat.info.mode_info[1].vertical, beat.info.mode_info[0].vertical}),
-      .angle_i       ({beat.info.mode_info[1].angle, beat.info.mode_info[0].angle}),
-      .edge_filter_i (beat.info.edge_filter),
+      .level_i       (x_beat_q.info.pass.level),
+      .quad_i        (x_beat_q.info.quad),
+      .planar_i      ({x_beat_q.info.mode_info[1].planar, x_beat_q.info.mode_info[0].planar}),
+      .dc_i          ({x_beat_q.info.mode_info[1].dc, x_beat_q.info.mode_info[0].dc}),
+      .vertical_i    ({x_beat_q.info.mode_info[1].vertical, x_beat_q.info.mode_info[0].vertical}),
+      .angle_i       ({x_beat_q.info.mode_info[1].angle, x_beat_q.info.mode_info[0].angle}),
+      .edge_filter_i (x_beat_q.info.edge_filter),
       .tap_en_i      (m_valid_q),
-      .tap_quad_i    (quad_q),
+      .tap_quad_i    (m_beat_q.info.quad),
       .main_i        (main_q),
       .pair_i        (pair_q),
       .product_en_i  (p_valid_q),
@@ -447,14 +463,18 @@ module dy_pred
   // Originals
   // ===========================================================================
 
-  // The MD store answers in the product stage. Two registers line the
+  // The MD store answers in the tap stage. Three registers line the
   // originals up with the predicted samples.
+  dy_md_rsp_t orig_p_q;
   dy_md_rsp_t orig_s_q;
   dy_md_rsp_t orig_r_q;
 
   always_ff @(posedge clk_i) begin
     if (md_rsp_valid_i) begin
-      orig_s_q <= md_rsp_i;
+      orig_p_q <= md_rsp_i;
+    end
+    if (p_valid_q && p_beat_q.info.rmd) begin
+      orig_s_q <= orig_p_q;
     end
     if (s_valid_q && s_beat_q.info.rmd) begin
       orig_r_q <= orig_s_q;
@@ -623,7 +643,7 @@ module dy_pred
   a_ctx_room : assert property (@(posedge clk_i) disable iff (!rst_ni)
     ctx_push |-> ctx_ready);
   a_md_answer : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    md_rsp_valid_i == (p_valid_q && p_beat_q.info.rmd));
+    md_rsp_valid_i == (m_valid_q && m_beat_q.info.rmd));
   a_out_room : assert property (@(posedge clk_i) disable iff (!rst_ni)
     out_push |-> out_ready);
   a_list_entry : assert property (@(posedge clk_i) disable iff (!rst_ni)
