@@ -142,3 +142,42 @@ commit.
 Arrays over 4,096 bits sit behind ``dy_ram_sp`` (single port) or
 ``dy_ram_1r1w`` (one read and one write port), whose simulation models are
 plain arrays and whose synthesis mapping uses the ASAP7 fakeram macros.
+
+5 Predictor Pipeline
+====================
+
+The predictor takes one pass at a time from a three-entry context FIFO. The
+context of a pass holds its projected main reference (98 samples, indices
+−32 to 65), the short reference of the second 4×4 candidate, the decoded
+modes, the DC partial sums and the mode-bit weights. It is built in the cycle
+after the reference set arrives. A pass then issues one beat of up to 32
+samples per cycle through the stages of the following table.
+
+========  =================================  ======================================
+Stage     Module                             Work
+========  =================================  ======================================
+issue     ``dy_pred_issue``                  beat order, origin, output credit,
+                                             MD request
+index     ``dy_pred_lane``                   per-lane reference index, offsets
+                                             into the group windows, weights
+tap       ``dy_pred_array``, ``dy_pred``     group window shifters, per-lane tap
+                                             select, DC value, mode-bit rates
+product   ``dy_pred_lane``                   four weight products per lane
+sample    ``dy_pred_lane``                   rounding, shift, edge filters, clip
+residual  ``dy_pred``                        residual against the original, SATD
+                                             input, prediction write
+========  =================================  ======================================
+
+The 32 lanes form four groups of eight. Within a beat, lane k of a group
+reads the main reference within k samples of the group's first lane, and the
+side reference (left for vertical modes, planar and DC, top for horizontal
+modes) within k samples as well. Each group therefore extracts a 16-sample
+window of the main reference and an 8-sample window of the side reference
+with one log shifter each, and lane k selects its two taps from the 2k + 2
+window samples it can reach. The offsets are computed in the index stage from
+the lane's own index and that of the group's first lane, and assertions check
+that every offset stays within its reach.
+
+The MD store answers in the tap stage, and the originals are delayed to the
+residual stage. The predictor-busy output is high in the index stage of every
+beat, which is the cycle after the beat issues.
