@@ -435,7 +435,7 @@ module dy_pred
       .PairSize(PairSize)
   ) u_array (
       .clk_i         (clk_i),
-      .issue_i       (x_valid_q),
+      .index_en_i    (x_valid_q),
       .x_i           (lane_x),
       .y_i           (lane_y),
       .level_i       (x_beat_q.info.pass.level),

@@ -15,8 +15,8 @@ module dy_pred_array
 ) (
     input logic clk_i,
 
-    // Issue stage
-    input logic                          issue_i,
+    // Index stage
+    input logic                          index_en_i,
     input logic      [NumLanes-1:0][4:0] x_i,
     input logic      [NumLanes-1:0][4:0] y_i,
     input dy_level_t                     level_i,
@@ -112,7 +112,7 @@ module dy_pred_array
   side_t  [NumGroups-1:0] side_base_q;
 
   always_ff @(posedge clk_i) begin
-    if (issue_i) begin
+    if (index_en_i) begin
       for (int g = 0; g < NumGroups; g++) begin
         shift_q[g]     <= shift_t'(lane_index[GroupSize*g] + index_t'(MainLow));
         side_base_q[g] <= lane_side[GroupSize*g];
@@ -174,7 +174,7 @@ module dy_pred_array
         .Position(Position)
     ) u_lane (
         .clk_i         (clk_i),
-        .issue_i       (issue_i),
+        .index_en_i    (index_en_i),
         .x_i           (x_i[lane]),
         .y_i           (y_i[lane]),
         .level_i       (level_i),
@@ -210,7 +210,7 @@ module dy_pred_array
   // Every tap of a beat lies on the main reference, never in the padding
   for (genvar lane = 0; lane < NumLanes; lane++) begin : g_reach
     a_main_range : assert property (@(posedge clk_i)
-      issue_i |-> int'(lane_index[lane]) >= -int'(MainLow)
+      index_en_i |-> int'(lane_index[lane]) >= -int'(MainLow)
                && int'(lane_index[lane]) < int'(MainSize - MainLow) - 1
                && int'(lane_side[lane]) < int'(SideSpan));
   end

@@ -13,8 +13,8 @@ module dy_pred_lane
 ) (
     input logic clk_i,
 
-    // Issue stage
-    input  logic                         issue_i,
+    // Index stage
+    input  logic                         index_en_i,
     input  logic        [           4:0] x_i,
     input  logic        [           4:0] y_i,
     input  dy_level_t                    level_i,
@@ -77,7 +77,7 @@ module dy_pred_lane
   localparam logic [SumWidth-1:0] RoundShift5 = SumWidth'(16);
 
   // ===========================================================================
-  // Issue stage: reference indices and weights
+  // Index stage: reference offsets and weights
   // ===========================================================================
 
   logic         [ 4:0] along;
@@ -152,7 +152,7 @@ module dy_pred_lane
   assign side_offset_d = side_offset_t'(side_o - base_side_i);
 
   always_ff @(posedge clk_i) begin
-    if (issue_i) begin
+    if (index_en_i) begin
       offset_q      <= offset_d;
       side_offset_q <= side_offset_d;
       side_tap_q    <= side_tap;
