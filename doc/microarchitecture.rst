@@ -16,6 +16,9 @@ Registers          ``dy_regs``                APB registers, job control,
                                               picture and tile geometry
 Fetch              ``dy_fetch``,              AXI4 reads for four tiles, QP map,
                    ``dy_orig_store``          MD store, RDO store and its copy
+Mode pruner        ``dy_pruner``              pruner store, Sobel gradients,
+                                              histograms, top two modes,
+                                              candidate store
 Neighbor manager   ``dy_neighbor``            line, column and corner buffers,
                                               availability, substitution,
                                               filters, capture at node open
@@ -60,6 +63,9 @@ job, weights, thresholds,     regs             all                static while b
 lambda table, geometry
 start                         regs             all                one-cycle pulse
 ctu valid and info            fetch            quadtree           level per tile
+prune claim, write, filled    fetch            pruner             section 2.4
+prune ready, done             pruner, fetch    fetch, pruner      section 2.4
+prune rd (dy_prune_rd_t)      neighbor         pruner             fixed latency 2
 ctu release                   quadtree         fetch              pulse per tile
 region ready, release         fetch, quadtree  quadtree, fetch    level, pulse per tile
 md (dy_md_req_t)              predictor        fetch              valid/ready, answer
@@ -110,6 +116,66 @@ The neighbor manager relies on the following order from the quadtree.
 * Chroma opens and commits of a tile arrive in region order. Chroma of a
   CTU's last region can overlap luma of the next CTU.
 * A commit and an open of one tile in the same cycle apply the commit first.
+
+2.4 Pruner channels
+-------------------
+
+The pruner has its own store of two CTUs of luma, shared by the four tiles,
+and a candidate store that holds two CTUs per tile. The fetch claims a store
+slot when it claims an MD store half, so a burst is only issued once both of
+its destinations are reserved. The following table lists the ports of
+``dy_pruner``.
+
+====================  =====  ===================================================
+Port                  Dir    Description
+====================  =====  ===================================================
+``start_i``           in     job start, empties both stores
+``claim_ready_o``     out    a store slot is free
+``claim_valid_i``     in     reserves a slot for the next CTU
+``claim_tile_i``      in     tile of the claimed CTU
+``claim_width8_i``    in     in-picture width of the CTU, 8-sample units, 1 to 8
+``claim_height8_i``   in     in-picture height of the CTU, 8-sample units, 1 to 8
+``wr_valid_i``        in     writes one luma word into the oldest unfilled claim
+``wr_addr_i``         in     row group (bits 6:3, rows 4g to 4g+3) and column
+                             (bits 2:0, samples 8c to 8c+7)
+``wr_data_i``         in     32 samples of ``BitDepth`` bits, raster 8 wide,
+                             sample s at bits ``s·BitDepth`` upward
+``filled_i``          in     pulse, every word of the oldest unfilled claim is
+                             written
+``ctu_ready_o[t]``    out    the current CTU of tile t has its modes stored
+``ctu_done_i[t]``     in     pulse, tile t releases its current CTU
+``rd_valid_i``        in     candidate store read
+``rd_i``              in     ``dy_prune_rd_t``, tile and luma position (x4, y4)
+``rd_rsp_o``          out    ``dy_prune_rsp_t``, modes of the 8×8, 16×16 and
+                             32×32 blocks that hold the position
+====================  =====  ===================================================
+
+Claims, writes and fills follow one order. Every word of the CTU's in-picture
+part is written once, words outside it need not be, and ``filled_i`` comes in
+the cycle of the last word or later and before the first word of the next
+claim. A word can be written in every cycle.
+
+CTUs are processed one at a time in claim order. A CTU of tile t starts once
+the tile holds fewer than two CTUs that are ready and not done, and when it
+finishes, its store slot is freed and its modes go to the free bank of the
+tile. Each tile has two banks used in turn. ``ctu_ready_o[t]`` is high while
+the current bank holds a finished CTU. ``ctu_done_i[t]`` may be pulsed only
+while ``ctu_ready_o[t]`` is high, and it moves the current bank to the other
+one, so ``ctu_ready_o[t]`` in the next cycle tells whether the tile's next CTU
+is already finished.
+
+A read may be issued in any cycle in which ``ctu_ready_o`` of its tile is
+high, including the cycle of ``ctu_done_i``, and it then reads the CTU that
+is current in that cycle. The answer is on ``rd_rsp_o`` two cycles after the
+request and holds until the next answer. The position must lie inside the
+CTU's in-picture part, and modes read at any other position are undefined.
+In each ``dy_prune_modes_t``, ``mode[0]`` is P0 and ``mode[1]`` is P1, and
+``valid[1]`` is never set without ``valid[0]``.
+
+The fetch gives the quadtree a CTU as valid only when its MD store half is full
+and ``ctu_ready_o`` of its tile is high, and a CTU release goes to both. Both
+turn to the tile's next CTU in the cycle after the release, so a released CTU
+is never shown as valid again.
 
 3 Flow of one PU
 ================
