@@ -1,5 +1,6 @@
 rtl/pkg/dy_pkg.sv
 rtl/rdo/dy_rdo_pkg.sv
+rtl/pruner/dy_prune_pkg.sv
 rtl/common/dy_fifo.sv
 rtl/common/dy_ram_1r1w.sv
 rtl/common/dy_ram_sp.sv
@@ -8,6 +9,10 @@ rtl/fetch/dy_fetch.sv
 rtl/fetch/dy_fetch_ar.sv
 rtl/fetch/dy_fetch_r.sv
 rtl/fetch/dy_orig_store.sv
+rtl/pruner/dy_prune_cand.sv
+rtl/pruner/dy_prune_grad.sv
+rtl/pruner/dy_prune_hist.sv
+rtl/pruner/dy_pruner.sv
 rtl/neighbor/dy_nbr_filter.sv
 rtl/neighbor/dy_nbr_gather.sv
 rtl/neighbor/dy_nbr_slot.sv
