@@ -13,6 +13,7 @@ rtl/pruner/dy_prune_cand.sv
 rtl/pruner/dy_prune_grad.sv
 rtl/pruner/dy_prune_hist.sv
 rtl/pruner/dy_pruner.sv
+rtl/neighbor/dy_nbr_cand.sv
 rtl/neighbor/dy_nbr_filter.sv
 rtl/neighbor/dy_nbr_gather.sv
 rtl/neighbor/dy_nbr_slot.sv

@@ -5,9 +5,10 @@
 module dy_fetch
   import dy_pkg::*;
 #(
-    parameter dy_cfg_t Cfg       = DyCfg10bit,
-    parameter type     axi_req_t = dy_axi_req_t,
-    parameter type     axi_rsp_t = dy_axi_rsp_t
+    parameter  dy_cfg_t     Cfg       = DyCfg10bit,
+    parameter  type         axi_req_t = dy_axi_req_t,
+    parameter  type         axi_rsp_t = dy_axi_rsp_t,
+    localparam int unsigned WordWidth = MdWordSamples * Cfg.BitDepth
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -23,6 +24,18 @@ module dy_fetch
     output logic         [NumTiles-1:0] ctu_valid_o,
     output dy_ctu_info_t [NumTiles-1:0] ctu_info_o,
     input  logic         [NumTiles-1:0] ctu_release_i,
+
+    // Pruner store fill and the pruner's per-tile CTU ready
+    input  logic                     prune_claim_ready_i,
+    output logic                     prune_claim_valid_o,
+    output dy_tile_t                 prune_claim_tile_o,
+    output logic     [          3:0] prune_claim_width8_o,
+    output logic     [          3:0] prune_claim_height8_o,
+    output logic                     prune_wr_valid_o,
+    output logic     [          6:0] prune_wr_addr_o,
+    output logic     [WordWidth-1:0] prune_wr_data_o,
+    output logic                     prune_filled_o,
+    input  logic     [ NumTiles-1:0] prune_ready_i,
 
     // Region sequence of the RDO store
     output logic [NumTiles-1:0] orig_region_ready_o,
@@ -50,7 +63,6 @@ module dy_fetch
 
   localparam int unsigned NumHalves = 2;
   localparam int unsigned NumRegions = 4;
-  localparam int unsigned WordWidth = MdWordSamples * Cfg.BitDepth;
   localparam int unsigned CountWidth = $clog2(Cfg.MaxOutstanding + 1);
   localparam int unsigned HalfExtent = 4;
   localparam int QpBdOffsetY = 6 * (int'(Cfg.BitDepth) - 8);
@@ -221,13 +233,25 @@ module dy_fetch
     end
   end
 
+  // A CTU is claimed only with a pruner store slot, and shown to the
+  // quadtree only once its pruner modes are stored.
   always_comb begin
     for (int t = 0; t < NumTiles; t++) begin
-      room[t]        = (half_state_q[t][fill_half_q[t]] == HalfEmpty);
-      ctu_valid_o[t] = (half_state_q[t][cur_half_q[t]] == HalfFull);
+      room[t]        = (half_state_q[t][fill_half_q[t]] == HalfEmpty) && prune_claim_ready_i;
+      ctu_valid_o[t] = (half_state_q[t][cur_half_q[t]] == HalfFull) && prune_ready_i[t];
       ctu_info_o[t]  = half_info_q[t][cur_half_q[t]];
     end
   end
+
+  // Luma words go to the pruner store as they go to the MD store
+  assign prune_claim_valid_o   = claim;
+  assign prune_claim_tile_o    = claim_tile;
+  assign prune_claim_width8_o  = claim_width8;
+  assign prune_claim_height8_o = claim_height8;
+  assign prune_wr_valid_o      = wr_valid && !wr_addr[7];
+  assign prune_wr_addr_o       = wr_addr[6:0];
+  assign prune_wr_data_o       = wr_data;
+  assign prune_filled_o        = filled;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -450,7 +474,41 @@ module dy_fetch
   a_idle_at_start :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> (outstanding == '0));
 
+  // Every CTU of a tile carries a claim count. The CTU shown is always the one
+  // after the last released, so a released CTU is never taken again.
+  logic [NumTiles-1:0][NumHalves-1:0][1:0] claim_seq_q;
+  logic [NumTiles-1:0][1:0] claim_count_q;
+  logic [NumTiles-1:0][1:0] release_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      claim_seq_q     <= '0;
+      claim_count_q   <= '0;
+      release_count_q <= '0;
+    end else if (start_i) begin
+      claim_count_q   <= '0;
+      release_count_q <= '0;
+    end else begin
+      for (int t = 0; t < NumTiles; t++) begin
+        if (claim && (claim_tile == dy_tile_t'(t))) begin
+          claim_seq_q[t][fill_half_q[t]] <= claim_count_q[t];
+          claim_count_q[t]               <= claim_count_q[t] + 2'd1;
+        end
+        if (ctu_release_i[t]) begin
+          release_count_q[t] <= release_count_q[t] + 2'd1;
+        end
+      end
+    end
+  end
+
+  a_claim_with_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) claim |-> prune_claim_ready_i);
+
   for (genvar t = 0; t < NumTiles; t++) begin : g_tile_assert
+    a_shown_not_released :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ctu_valid_o[t] |-> (claim_seq_q[t][cur_half_q[t]] == release_count_q[t]));
+
     a_release_valid :
     assert property (@(posedge clk_i) disable iff (!rst_ni) ctu_release_i[t] |-> ctu_valid_o[t]);
 

@@ -28,6 +28,11 @@ module dy_neighbor
 
     output logic [NumTiles-1:0][NumLevels-1:0][2:0] cand_num_o,
 
+    // Pruner modes of the blocks at a luma open, two cycles later
+    output logic          prune_valid_o,
+    output dy_prune_rd_t  prune_rd_o,
+    input  dy_prune_rsp_t prune_rsp_i,
+
     input  logic           commit_valid_i,
     output logic           commit_ready_o,
     input  dy_nbr_commit_t commit_i
@@ -150,7 +155,8 @@ module dy_neighbor
   dy_sample_t     [             1:0][ ChromaSpan-1:0]                  chroma_substituted_top;
   dy_sample_t     [             1:0]                                   chroma_substituted_corner;
   logic           [ChromaGroups-1:0]                                   chroma_span;
-  dy_cand_list_t                                                       cand;
+  dy_mode_t       [             2:0]                                   mpm;
+  dy_cand_list_t  [   NumLevels-1:0]                                   level_cand;
 
   logic                                                                reference_valid_q;
   dy_tile_t                                                            reference_tile_q;
@@ -159,7 +165,7 @@ module dy_neighbor
   dy_sample_t     [   NumLevels-1:0][   LumaSpan-1:0]                  reference_left_q;
   dy_sample_t     [   NumLevels-1:0][   LumaSpan-1:0]                  reference_top_q;
   dy_sample_t     [   NumLevels-1:0]                                   reference_corner_q;
-  dy_cand_list_t                                                       reference_cand_q;
+  dy_mode_t       [             2:0]                                   reference_mpm_q;
 
   // Filter stage
   dy_sample_t     [   NumLevels-1:1][   LumaSpan-1:0]                  smoothed_left;
@@ -192,42 +198,29 @@ module dy_neighbor
     return 1 << level;
   endfunction
 
-  // Most probable modes and the candidate list without pruner modes
-  function automatic dy_cand_list_t make_cand(dy_mode_t mode_a, dy_mode_t mode_b);
-    dy_mode_t [2:0] mpm;
-    dy_cand_list_t list;
+  // Most probable modes from the left and above modes
+  function automatic logic [2:0][5:0] make_mpm(dy_mode_t mode_a, dy_mode_t mode_b);
+    dy_mode_t [2:0] most_probable;
     if (mode_a == mode_b) begin
       if (mode_a < 2) begin
-        mpm = {ModeVer, ModeDc, ModePlanar};
+        most_probable = {ModeVer, ModeDc, ModePlanar};
       end else begin
-        mpm[0] = mode_a;
-        mpm[1] = 6'd2 + {1'b0, 5'(mode_a + 6'd29)};
-        mpm[2] = 6'd2 + {1'b0, 5'(mode_a - 6'd1)};
+        most_probable[0] = mode_a;
+        most_probable[1] = 6'd2 + {1'b0, 5'(mode_a + 6'd29)};
+        most_probable[2] = 6'd2 + {1'b0, 5'(mode_a - 6'd1)};
       end
     end else begin
-      mpm[0] = mode_a;
-      mpm[1] = mode_b;
+      most_probable[0] = mode_a;
+      most_probable[1] = mode_b;
       if (mode_a != ModePlanar && mode_b != ModePlanar) begin
-        mpm[2] = ModePlanar;
+        most_probable[2] = ModePlanar;
       end else if (mode_a != ModeDc && mode_b != ModeDc) begin
-        mpm[2] = ModeDc;
+        most_probable[2] = ModeDc;
       end else begin
-        mpm[2] = ModeVer;
+        most_probable[2] = ModeVer;
       end
     end
-
-    list         = '0;
-    list.mpm     = mpm;
-    list.list[0] = ModePlanar;
-    list.list[1] = ModeDc;
-    list.num     = 3'd2;
-    for (int m = 0; m < 3; m++) begin
-      if (mpm[m] != ModePlanar && mpm[m] != ModeDc) begin
-        list.list[list.num] = mpm[m];
-        list.num            = list.num + 3'd1;
-      end
-    end
-    return list;
+    return most_probable;
   endfunction
 
   // ===========================================================================
@@ -577,7 +570,7 @@ module dy_neighbor
     );
   end
 
-  assign cand = make_cand(capture_mode_a_q, capture_mode_b_q);
+  assign mpm = make_mpm(capture_mode_a_q, capture_mode_b_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -593,7 +586,7 @@ module dy_neighbor
       reference_tile_q   <= capture_tile_q;
       reference_level_q  <= capture_level_q;
       reference_chroma_q <= capture_chroma_q;
-      reference_cand_q   <= cand;
+      reference_mpm_q    <= mpm;
       reference_left_q   <= substituted_left;
       reference_top_q    <= substituted_top;
       reference_corner_q <= substituted_corner;
@@ -633,6 +626,25 @@ module dy_neighbor
 
     assign smoothed_left[l] = (LumaSpan * SampleWidth)'(left);
     assign smoothed_top[l]  = (LumaSpan * SampleWidth)'(top);
+  end
+
+  // ===========================================================================
+  // Candidate lists
+  // ===========================================================================
+
+  // The pruner answers in the reference stage. A 4x4 PU takes the modes of
+  // its 8x8 block.
+  assign prune_valid_o   = open_fire && !open_i.chroma;
+  assign prune_rd_o.tile = open_i.tile;
+  assign prune_rd_o.x4   = open_i.x4;
+  assign prune_rd_o.y4   = open_i.y4;
+
+  for (genvar l = 0; l < NumLevels; l++) begin : g_cand
+    dy_nbr_cand u_cand (
+        .mpm_i  (reference_mpm_q),
+        .prune_i(prune_rsp_i.blk[(l==0)?0 : l-1]),
+        .cand_o (level_cand[l])
+    );
   end
 
   always_comb begin
@@ -681,7 +693,7 @@ module dy_neighbor
 
       always_ff @(posedge clk_i) begin
         if (slot_we[t][l]) begin
-          slot_cand_q[t][l] <= reference_cand_q;
+          slot_cand_q[t][l] <= level_cand[l];
         end
       end
 

@@ -192,7 +192,6 @@ module dy_qt_tile
   logic         [          1:0]      buf_busy;
   logic                              chroma_buffer;
   dy_blk_info_t [         15:0]      chroma_blk;
-  logic         [          1:0]      ctu_guard_q;
   logic         [          3:0]      present;
 
   dy_level_t                         open_level_q;
@@ -678,17 +677,12 @@ module dy_qt_tile
       ctx_q           <= '0;
       split_cost_q    <= '0;
       part_cost_q     <= '0;
-      ctu_guard_q     <= '0;
     end else if (start_i) begin
-      state_q     <= StCtuWait;
-      ctx_q       <= '0;
-      ctu_guard_q <= '0;
-      luma_seq_q  <= 1'b0;
-      buffer_q    <= 1'b0;
+      state_q    <= StCtuWait;
+      ctx_q      <= '0;
+      luma_seq_q <= 1'b0;
+      buffer_q   <= 1'b0;
     end else begin
-      if (ctu_guard_q != '0) begin
-        ctu_guard_q <= ctu_guard_q - 2'd1;
-      end
       for (int l = 1; l < NumLevels; l++) begin
         if (eng_done[l]) begin
           unsplit_done_q[l] <= 1'b1;
@@ -696,9 +690,8 @@ module dy_qt_tile
       end
 
       case (state_q)
-        // The fetch needs a few cycles after a release to present the next CTU
         StCtuWait: begin
-          if (ctu_valid_i && (ctu_guard_q == '0) && lead_ok) begin
+          if (ctu_valid_i && lead_ok) begin
             info_q            <= ctu_info_i;
             ctx_q.valid       <= 1'b1;
             ctx_q.ctu_x       <= ctu_info_i.ctu_x;
@@ -890,7 +883,6 @@ module dy_qt_tile
         StCtuDone: begin
           if (hand_idle) begin
             ctx_q.valid <= 1'b0;
-            ctu_guard_q <= 2'd3;
             state_q     <= info_q.last ? StIdle : StCtuWait;
           end
         end

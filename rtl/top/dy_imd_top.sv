@@ -49,6 +49,7 @@ module dy_imd_top
   // ===========================================================================
 
   typedef logic [CtuCoordWidth:0] row_count_t;
+  typedef logic [MdWordSamples*Cfg.BitDepth-1:0] prune_word_t;
 
   // Job and static parameters
   dy_job_t                                                  job;
@@ -86,6 +87,21 @@ module dy_imd_top
   logic              [             1:0]                     rdo_orig_req_valid;
   dy_rdo_orig_req_t  [             1:0]                     rdo_orig_req;
   dy_rdo_orig_rsp_t  [             1:0]                     rdo_orig_rsp;
+
+  // Mode pruner
+  logic                                                     prune_claim_ready;
+  logic                                                     prune_claim_valid;
+  dy_tile_t                                                 prune_claim_tile;
+  logic              [             3:0]                     prune_claim_width8;
+  logic              [             3:0]                     prune_claim_height8;
+  logic                                                     prune_wr_valid;
+  logic              [             6:0]                     prune_wr_addr;
+  logic                                                     prune_filled;
+  logic              [    NumTiles-1:0]                     prune_ready;
+  logic                                                     prune_rd_valid;
+  dy_prune_rd_t                                             prune_rd;
+  dy_prune_rsp_t                                            prune_rsp;
+  prune_word_t                                              prune_wr_data;
 
   // Neighbor manager
   dy_ctu_ctx_t       [    NumTiles-1:0]                     ctu_ctx;
@@ -183,6 +199,16 @@ module dy_imd_top
       .ctu_valid_o          (ctu_valid),
       .ctu_info_o           (ctu_info),
       .ctu_release_i        (ctu_release),
+      .prune_claim_ready_i  (prune_claim_ready),
+      .prune_claim_valid_o  (prune_claim_valid),
+      .prune_claim_tile_o   (prune_claim_tile),
+      .prune_claim_width8_o (prune_claim_width8),
+      .prune_claim_height8_o(prune_claim_height8),
+      .prune_wr_valid_o     (prune_wr_valid),
+      .prune_wr_addr_o      (prune_wr_addr),
+      .prune_wr_data_o      (prune_wr_data),
+      .prune_filled_o       (prune_filled),
+      .prune_ready_i        (prune_ready),
       .orig_region_ready_o  (orig_region_ready),
       .orig_region_release_i(orig_region_release),
       .md_req_valid_i       (md_req_valid),
@@ -195,6 +221,34 @@ module dy_imd_top
       .rdo_orig_rsp_o       (rdo_orig_rsp),
       .axi_error_o          (axi_error),
       .axi_error_addr_o     (axi_error_addr)
+  );
+
+  // ===========================================================================
+  // Mode pruner
+  // ===========================================================================
+
+  dy_pruner #(
+      .Cfg     (Cfg),
+      .rd_req_t(dy_prune_rd_t),
+      .rd_rsp_t(dy_prune_rsp_t)
+  ) u_pruner (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .start_i        (start),
+      .claim_ready_o  (prune_claim_ready),
+      .claim_valid_i  (prune_claim_valid),
+      .claim_tile_i   (prune_claim_tile),
+      .claim_width8_i (prune_claim_width8),
+      .claim_height8_i(prune_claim_height8),
+      .wr_valid_i     (prune_wr_valid),
+      .wr_addr_i      (prune_wr_addr),
+      .wr_data_i      (prune_wr_data),
+      .filled_i       (prune_filled),
+      .ctu_ready_o    (prune_ready),
+      .ctu_done_i     (ctu_release),
+      .rd_valid_i     (prune_rd_valid),
+      .rd_i           (prune_rd),
+      .rd_rsp_o       (prune_rsp)
   );
 
   // ===========================================================================
@@ -219,6 +273,9 @@ module dy_imd_top
       .ref_req_i      (ref_req),
       .ref_rsp_o      (ref_rsp),
       .cand_num_o     (cand_num),
+      .prune_valid_o  (prune_rd_valid),
+      .prune_rd_o     (prune_rd),
+      .prune_rsp_i    (prune_rsp),
       .commit_valid_i (commit_valid),
       .commit_ready_o (commit_ready),
       .commit_i       (commit)
