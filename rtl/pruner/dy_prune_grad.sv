@@ -461,6 +461,15 @@ module dy_prune_grad
   logic          [GradLanes-1:0] steep_q;  // |gx| <= |gy|
   logic          [GradLanes-1:0] same_sign_q;
   dy_prune_mag_t [GradLanes-1:0] mag_q;
+  abs_t          [GradLanes-1:0] ax;
+  abs_t          [GradLanes-1:0] ay;
+
+  always_comb begin
+    for (int i = 0; i < GradLanes; i++) begin
+      ax[i] = abs_t'(gx_q[i][GradWidth-1] ? -gx_q[i] : gx_q[i]);
+      ay[i] = abs_t'(gy_q[i][GradWidth-1] ? -gy_q[i] : gy_q[i]);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -475,16 +484,12 @@ module dy_prune_grad
       abs_valid_q <= grad_valid_q && !start_i;
       abs_meta_q  <= grad_meta_q;
       for (int i = 0; i < GradLanes; i++) begin
-        abs_t ax;
-        abs_t ay;
-        ax = abs_t'(gx_q[i][GradWidth-1] ? -gx_q[i] : gx_q[i]);
-        ay = abs_t'(gy_q[i][GradWidth-1] ? -gy_q[i] : gy_q[i]);
-        steep_q[i] <= (ax <= ay);
-        small_q[i] <= (ax <= ay) ? ax : ay;
-        large_q[i] <= (ax <= ay) ? ay : ax;
+        steep_q[i] <= (ax[i] <= ay[i]);
+        small_q[i] <= (ax[i] <= ay[i]) ? ax[i] : ay[i];
+        large_q[i] <= (ax[i] <= ay[i]) ? ay[i] : ax[i];
         same_sign_q[i] <= (gx_q[i][GradWidth-1] == gy_q[i][GradWidth-1])
                        || (gx_q[i] == '0) || (gy_q[i] == '0);
-        mag_q[i] <= dy_prune_mag_t'(ax) + dy_prune_mag_t'(ay);
+        mag_q[i] <= dy_prune_mag_t'(ax[i]) + dy_prune_mag_t'(ay[i]);
       end
     end
   end

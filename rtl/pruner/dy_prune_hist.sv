@@ -67,6 +67,18 @@ module dy_prune_hist
   dy_prune_smp_t               delta_smp_q;
   /* verilator lint_on UNUSEDSIGNAL */
   delta_t        [NumBins-1:0] delta_q;
+  delta_t        [NumBins-1:0] delta;
+
+  always_comb begin
+    for (int b = 0; b < NumBins; b++) begin
+      delta[b] = '0;
+      for (int i = 0; i < GradLanes; i++) begin
+        if (smp_i.bin[i] == dy_prune_bin_t'(b)) begin
+          delta[b] = delta[b] + delta_t'(smp_i.mag[i]);
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -76,16 +88,7 @@ module dy_prune_hist
     end else begin
       delta_valid_q <= smp_valid_i && !start_i;
       delta_smp_q   <= smp_i;
-      for (int b = 0; b < NumBins; b++) begin
-        delta_t sum;
-        sum = '0;
-        for (int i = 0; i < GradLanes; i++) begin
-          if (smp_i.bin[i] == dy_prune_bin_t'(b)) begin
-            sum = sum + delta_t'(smp_i.mag[i]);
-          end
-        end
-        delta_q[b] <= sum;
-      end
+      delta_q       <= delta;
     end
   end
 

@@ -68,6 +68,7 @@ module dy_pruner
   logic     [NumTiles-1:0]      rd_bank_q;
   logic     [NumTiles-1:0]      wr_bank_q;
   logic     [NumTiles-1:0][1:0] ready_count_q;
+  logic     [NumTiles-1:0]      finish;
 
   assign claim_ready_o = !slot_used_q[alloc_q];
   assign claim = claim_valid_i && claim_ready_o && !start_i;
@@ -134,17 +135,15 @@ module dy_pruner
       ready_count_q <= '0;
     end else begin
       for (int t = 0; t < NumTiles; t++) begin
-        logic finish;
-        finish = ctu_end && (cur_tile_q == dy_tile_t'(t));
-        if (finish) begin
+        if (finish[t]) begin
           wr_bank_q[t] <= !wr_bank_q[t];
         end
         if (ctu_done_i[t]) begin
           rd_bank_q[t] <= !rd_bank_q[t];
         end
-        if (finish && !ctu_done_i[t]) begin
+        if (finish[t] && !ctu_done_i[t]) begin
           ready_count_q[t] <= ready_count_q[t] + 2'd1;
-        end else if (!finish && ctu_done_i[t]) begin
+        end else if (!finish[t] && ctu_done_i[t]) begin
           ready_count_q[t] <= ready_count_q[t] - 2'd1;
         end
       end
@@ -153,6 +152,7 @@ module dy_pruner
 
   always_comb begin
     for (int t = 0; t < NumTiles; t++) begin
+      finish[t]      = ctu_end && (cur_tile_q == dy_tile_t'(t));
       ctu_ready_o[t] = (ready_count_q[t] != '0);
     end
   end
