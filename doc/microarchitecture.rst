@@ -208,3 +208,48 @@ commit.
 Arrays over 4,096 bits sit behind ``dy_ram_sp`` (single port) or
 ``dy_ram_1r1w`` (one read and one write port), whose simulation models are
 plain arrays and whose synthesis mapping uses the ASAP7 fakeram macros.
+
+The following table lists the stores of the mode pruner.
+
+=================  ================  ============================================
+Store              Wrapper           Organization
+=================  ================  ============================================
+Pruner store       ``dy_ram_sp``     256 words of one 8×4 luma block, two CTUs
+Candidate store    ``dy_ram_1r1w``   one array per block size, per tile two
+                                     banks of 64, 16 and 4 entries of
+                                     ``dy_prune_modes_t``
+=================  ================  ============================================
+
+5 Mode Pruner
+=============
+
+The pruner takes one CTU at a time and walks its in-picture 32×32 regions in
+z-order. Inside a region it reads the store in 4-row bands, word by word from
+left to right, and reads every word exactly once. Three band buffers hold the
+band being output and the bands above and below it, so the outputs of a word
+are computed once the word to its lower right has arrived. Store writes from
+the fetch take priority over these reads.
+
+Gradients are produced for four samples of one row of one 8×8 block per
+cycle. The pipeline has the stages of the following table.
+
+=====  =============================================================
+Stage  Work
+=====  =============================================================
+1      three rows of six samples from the band buffers
+2      Sobel ``gx`` and ``gy``, edge samples take their inner neighbor
+3      magnitudes, weight, sign agreement
+4      direction bin from eight shift-and-add comparisons
+5      per-bin sum of the four weights
+6      add into the 8×8 histogram
+=====  =============================================================
+
+The 8×8 histograms of one block row are kept in one of two buffers. When a
+block row is complete, a scan reads its histograms four bins per cycle in
+mode order, keeps the two largest bins, and adds each 8×8 into its 16×16
+histogram. After the second block row of a 16×16 (or the last block row of
+the region) the 16×16 histograms are scanned the same way and added into the
+32×32 histogram, which is scanned after the region's last block row. The
+gradient side waits before it starts a block row in a buffer whose scan has
+not finished. Each scanned block writes one entry of the candidate store,
+and the CTU is finished when the last 32×32 entry is written.
