@@ -33,6 +33,11 @@ rtl/quadtree/dy_quadtree.sv
 rtl/rdo/dy_rdo.sv
 rtl/rdo/dy_rdo_beat_fifo.sv
 rtl/rdo/dy_rdo_col.sv
+rtl/rdo/dy_rdo_dct_fwd.sv
+rtl/rdo/dy_rdo_dct_inv.sv
+rtl/rdo/dy_rdo_dct_mcm.sv
+rtl/rdo/dy_rdo_dct_sum.sv
+rtl/rdo/dy_rdo_dst.sv
 rtl/rdo/dy_rdo_gather.sv
 rtl/rdo/dy_rdo_lane.sv
 rtl/rdo/dy_rdo_load.sv

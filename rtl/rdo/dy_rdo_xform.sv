@@ -33,25 +33,89 @@ module dy_rdo_xform
     output meta_t                                meta_o
 );
 
-  localparam int unsigned ProdWidth = CoefWidth + TcoefWidth;
-  localparam int unsigned AccWidth = ProdWidth + MaxLog2n;
+  localparam int unsigned AccWidth = CoefWidth + TcoefWidth + MaxLog2n;
   localparam int unsigned Latency = xform_latency(MaxLog2n) - 1;  // control stages
-  localparam int unsigned Levels = MaxLog2n;
+
+  // The large lane runs two vectors a cycle, the first pair straight from
+  // strip_i in the load cycle and the second from the hold a cycle later. A
+  // strip then needs two cycles, so its smallest size is 8. The small lane
+  // runs all four vectors a cycle from the hold and also carries the DST.
+  localparam int unsigned Groups = (MaxLog2n > 3) ? 2 : 1;
+  localparam int unsigned GroupRows = StripRows / Groups;
+  localparam int unsigned MinLog2n = (Groups > 1) ? 3 : 2;
+  localparam bit HasDst = (MinLog2n == 2);
+  localparam int unsigned HoldStage = MaxLog2n;  // control stage that fills the hold
+  localparam int unsigned SelectStage = Latency - 3;
+  localparam int unsigned NumCandidates = MaxBlocks * 2 - (1 << (MinLog2n - 2));
 
   typedef struct packed {
     logic                  valid;
     logic [IndexWidth-1:0] index;
     logic                  last;
+    dy_log2n_t             log2n;
+    logic                  dst;
     dy_shift_t             shift;
     logic                  clip;
     meta_t                 meta;
   } ctrl_t;
 
   // ===========================================================================
+  // Output order
+  // ===========================================================================
+
+  // Candidate k of a slot is one (size, output cycle) pair, smallest size first
+  function automatic int candidate_size(input int candidate);
+    int first;
+    first = 0;
+    for (int size = MinLog2n; size <= MaxLog2n; size++) begin
+      if (candidate < first + (1 << (size - 2))) begin
+        return size;
+      end
+      first += 1 << (size - 2);
+    end
+    return MaxLog2n;
+  endfunction
+
+  function automatic int candidate_count(input int candidate);
+    int first;
+    first = 0;
+    for (int size = MinLog2n; size < candidate_size(candidate); size++) begin
+      first += 1 << (size - 2);
+    end
+    return candidate - first;
+  endfunction
+
+  function automatic int slot_row(input int slot, input int size, input int count);
+    return RasterOut ? ((16 * count + slot) >> size) : (slot / 4);
+  endfunction
+
+  function automatic int slot_position(input int slot, input int size, input int count);
+    return RasterOut ? ((16 * count + slot) % (1 << size)) : (4 * count + slot % 4);
+  endfunction
+
+  // Forward engine output that carries frequency freq of a 2**size-point DCT
+  function automatic int forward_element(input int size, input int freq);
+    int zeros;
+    if (freq == 0) begin
+      return 0;
+    end
+    zeros = 0;
+    while ((freq >> zeros) % 2 == 0) begin
+      zeros++;
+    end
+    return (1 << (size - zeros - 1)) + (freq >> (zeros + 1));
+  endfunction
+
+  function automatic int slot_element(input int slot, input int size, input int count);
+    return Inverse ? slot_position(slot, size, count) :
+        forward_element(size, slot_position(slot, size, count));
+  endfunction
+
+  // ===========================================================================
   // Strip hold and output counter
   // ===========================================================================
 
-  logic      [ StripRows-1:0][MaxN-1:0][CoefWidth-1:0] held_q;
+  logic      [ GroupRows-1:0][MaxN-1:0][CoefWidth-1:0] held_q;
   dy_log2n_t                                           log2n_q;
   logic                                                dst_q;
   dy_shift_t                                           shift_q;
@@ -78,7 +142,7 @@ module dy_rdo_xform
 
   always_ff @(posedge clk_i) begin
     if (load_i) begin
-      held_q  <= strip_i;
+      held_q  <= strip_i[StripRows-1-:GroupRows];
       log2n_q <= log2n_i;
       dst_q   <= dst_i;
       shift_q <= shift_i;
@@ -87,133 +151,15 @@ module dy_rdo_xform
     end
   end
 
-  // ===========================================================================
-  // Operand and coefficient select
-  // ===========================================================================
-
-  // Packed on purpose, so synthesis keeps them as registers, not memories
-  logic      [BlkSize-1:0][MaxN-1:0][CoefWidth-1:0] operand_q;
-  dy_tcoef_t [BlkSize-1:0][MaxN-1:0]                coef_q;
-  ctrl_t     [Latency-1:0]                          ctrl_q;
-
-  logic      [        2:0]                          count_wide;
-
-  always_comb begin
-    count_wide                 = '0;
-    count_wide[IndexWidth-1:0] = count_q;
-  end
-
-  for (genvar slot = 0; slot < BlkSize; slot++) begin : gen_select
-    logic [1:0] vector;
-    logic [4:0] freq;
-
-    always_comb begin
-      logic [6:0] position;
-      if (RasterOut) begin
-        position = {count_wide, 4'(slot)};
-        vector   = 2'(position >> log2n_q);
-        freq     = 5'(position & ((7'd1 << log2n_q) - 7'd1));
-      end else begin
-        position = {2'b0, count_wide, 2'(slot % 4)};
-        vector   = 2'(slot / 4);
-        freq     = 5'(position);
-      end
-    end
-
-    // The N-point matrix is every (32 / N)-th row of the 32-point one. A
-    // forward term walks down its column, an inverse term along its row.
-    for (genvar term = 0; term < MaxN; term++) begin : gen_term
-      localparam dy_tcoef_t [31:0] Column = DctColumns[term];
-      localparam dy_tcoef_t [31:0] Row32 = DctMatrix[term];
-      localparam dy_tcoef_t [31:0] Row16 = DctMatrix[(2*term)%32];
-      localparam dy_tcoef_t [31:0] Row8 = DctMatrix[(4*term)%32];
-      localparam dy_tcoef_t [31:0] Row4 = DctMatrix[(8*term)%32];
-      localparam dy_tcoef_t [3:0] DstColumn = {
-        DstMatrix[3][term%4], DstMatrix[2][term%4], DstMatrix[1][term%4], DstMatrix[0][term%4]
-      };
-      localparam dy_tcoef_t [3:0] DstRow = DstMatrix[term%4];
-
-      dy_tcoef_t                                coef;
-      logic      [StripRows-1:0][CoefWidth-1:0] candidates;
-
-      always_comb begin
-        coef = '0;
-        if (!Inverse) begin
-          case (log2n_q)
-            4'd5: coef = Column[freq];
-            4'd4: coef = (term < 16) ? Column[{freq[3:0], 1'b0}] : '0;
-            4'd3: coef = (term < 8) ? Column[{freq[2:0], 2'b0}] : '0;
-            default: begin
-              if (term < 4) begin
-                coef = dst_q ? DstColumn[freq[1:0]] : Column[{freq[1:0], 3'b0}];
-              end
-            end
-          endcase
-        end else begin
-          case (log2n_q)
-            4'd5: coef = Row32[freq];
-            4'd4: coef = (term < 16) ? Row16[freq] : '0;
-            4'd3: coef = (term < 8) ? Row8[freq] : '0;
-            default: begin
-              if (term < 4) begin
-                coef = dst_q ? DstRow[freq[1:0]] : Row4[freq];
-              end
-            end
-          endcase
-        end
-      end
-
-      for (genvar row = 0; row < StripRows; row++) begin : gen_candidate
-        assign candidates[row] = held_q[row][term];
-      end
-
-      always_ff @(posedge clk_i) begin
-        operand_q[slot][term] <= candidates[vector];
-        coef_q[slot][term]    <= coef;
-      end
-    end
-  end
-
-  // ===========================================================================
-  // Products and adder tree
-  // ===========================================================================
-
-  logic [BlkSize-1:0][AccWidth-1:0] tree_out;
-
-  for (genvar slot = 0; slot < BlkSize; slot++) begin : gen_slot
-    logic [Levels:0][MaxN-1:0][AccWidth-1:0] tree_q;
-
-    for (genvar term = 0; term < MaxN; term++) begin : gen_product
-      always_ff @(posedge clk_i) begin
-        tree_q[0][term] <= AccWidth'($signed(operand_q[slot][term]) * $signed(coef_q[slot][term]));
-      end
-    end
-
-    for (genvar level = 0; level < Levels; level++) begin : gen_level
-      for (genvar pair = 0; pair < (MaxN >> (level + 1)); pair++) begin : gen_pair
-        always_ff @(posedge clk_i) begin
-          tree_q[level+1][pair] <= tree_q[level][2*pair] + tree_q[level][2*pair+1];
-        end
-      end
-      for (genvar unused = (MaxN >> (level + 1)); unused < MaxN; unused++) begin : gen_pad
-        assign tree_q[level+1][unused] = '0;
-      end
-    end
-
-    assign tree_out[slot] = tree_q[Levels][0];
-  end
-
-  // ===========================================================================
-  // Rounding, shift and clip
-  // ===========================================================================
-
-  logic  [BlkSize-1:0][AccWidth-1:0] rounded_q;
-  ctrl_t                             ctrl_in;
+  ctrl_t [Latency-1:0] ctrl_q;
+  ctrl_t               ctrl_in;
 
   assign ctrl_in = '{
           valid: busy_q,
           index: count_q,
           last: (count_q == count_last),
+          log2n: log2n_q,
+          dst: dst_q,
           shift: shift_q,
           clip: clip_q,
           meta: meta_q
@@ -230,11 +176,157 @@ module dy_rdo_xform
     end
   end
 
+  // ===========================================================================
+  // Butterfly engines
+  // ===========================================================================
+
+  logic      [GroupRows-1:0][MaxN-1:0][CoefWidth-1:0] engine_in;
+  dy_log2n_t                                          engine_log2n;
+  logic      [GroupRows-1:0][MaxN-1:0][ AccWidth-1:0] engine_out;
+
+  always_comb begin
+    if (Groups > 1 && load_i) begin
+      engine_in    = strip_i[GroupRows-1:0];
+      engine_log2n = log2n_i;
+    end else begin
+      engine_in    = held_q;
+      engine_log2n = log2n_q;
+    end
+  end
+
+  for (genvar row = 0; row < GroupRows; row++) begin : gen_engine
+    if (Inverse) begin : gen_inv
+      dy_rdo_dct_inv #(
+          .MaxLog2n(MaxLog2n),
+          .InWidth (CoefWidth)
+      ) u_dct (
+          .clk_i  (clk_i),
+          .x_i    (engine_in[row]),
+          .log2n_i(engine_log2n),
+          .y_o    (engine_out[row])
+      );
+    end else begin : gen_fwd
+      dy_rdo_dct_fwd #(
+          .MaxLog2n(MaxLog2n),
+          .InWidth (CoefWidth)
+      ) u_dct (
+          .clk_i  (clk_i),
+          .x_i    (engine_in[row]),
+          .log2n_i(engine_log2n),
+          .y_o    (engine_out[row])
+      );
+    end
+  end
+
+  // ===========================================================================
+  // Result hold
+  // ===========================================================================
+
+  // Every result of a strip is held until its last output cycle has read it
+  logic [StripRows-1:0][MaxN-1:0][AccWidth-1:0] hold_q;
+  logic                                         hold_en;
+
+  assign hold_en = ctrl_q[HoldStage].valid && ctrl_q[HoldStage].index == '0;
+
+  if (Groups > 1) begin : gen_hold_pair
+    logic [GroupRows-1:0][MaxN-1:0][AccWidth-1:0] early_q;
+
+    always_ff @(posedge clk_i) begin
+      early_q <= engine_out;
+      if (hold_en) begin
+        hold_q <= {engine_out, early_q};
+      end
+    end
+
+  end else begin : gen_hold_all
+    logic [GroupRows-1:0][MaxN-1:0][AccWidth-1:0] result;
+
+    if (HasDst) begin : gen_dst
+      localparam int unsigned DstWidth = CoefWidth + 9;
+
+      logic [GroupRows-1:0][3:0][DstWidth-1:0] dst_out;
+
+      for (genvar row = 0; row < GroupRows; row++) begin : gen_row
+        dy_rdo_dst #(
+            .Inverse(Inverse),
+            .InWidth(CoefWidth),
+            .Latency(MaxLog2n + 1)
+        ) u_dst (
+            .clk_i(clk_i),
+            .x_i  (engine_in[row][3:0]),
+            .y_o  (dst_out[row])
+        );
+      end
+
+      always_comb begin
+        result = engine_out;
+        if (ctrl_q[HoldStage].dst) begin
+          for (int row = 0; row < GroupRows; row++) begin
+            for (int freq = 0; freq < 4; freq++) begin
+              result[row][slot_element(freq, 2, 0)] = AccWidth'($signed(dst_out[row][freq]));
+            end
+          end
+        end
+      end
+
+    end else begin : gen_no_dst
+      assign result = engine_out;
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (hold_en) begin
+        hold_q <= result;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Output select
+  // ===========================================================================
+
+  logic [BlkSize-1:0][AccWidth-1:0] selected;
+
+  for (genvar slot = 0; slot < BlkSize; slot++) begin : gen_select
+    logic [NumCandidates-1:0][AccWidth-1:0] candidate;
+    logic [NumCandidates-1:1]               hit;
+
+    for (genvar index = 0; index < NumCandidates; index++) begin : gen_candidate
+      localparam int Size = candidate_size(index);
+      localparam int Count = candidate_count(index);
+
+      assign candidate[index] = hold_q[slot_row(
+          slot, Size, Count
+      )][slot_element(
+          slot, Size, Count
+      )];
+
+      if (index > 0) begin : gen_hit
+        assign hit[index] = ctrl_q[SelectStage].log2n == dy_log2n_t'(Size) &&
+            ctrl_q[SelectStage].index == IndexWidth'(Count);
+      end
+    end
+
+    always_comb begin
+      selected[slot] = candidate[0];
+      for (int index = 1; index < NumCandidates; index++) begin
+        if (hit[index]) begin
+          selected[slot] = candidate[index];
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Rounding, shift and clip
+  // ===========================================================================
+
+  logic [BlkSize-1:0][AccWidth-1:0] rounded_q;
+
   for (genvar slot = 0; slot < BlkSize; slot++) begin : gen_round
     logic signed [AccWidth-1:0] shifted;
 
     always_ff @(posedge clk_i) begin
-      rounded_q[slot] <= tree_out[slot] + (AccWidth'(1) << (ctrl_q[Latency-3].shift - 1'b1));
+      rounded_q[slot] <= selected[slot] + (AccWidth'(1) << (ctrl_q[SelectStage].shift - 1'b1));
     end
 
     always_comb begin
@@ -263,7 +355,10 @@ module dy_rdo_xform
                                       load_i |-> (!busy_q || count_q == count_last));
   a_size_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                                      load_i |-> (log2n_i >= 4'd2 && log2n_i <= 4'(MaxLog2n)));
+                                      load_i |-> (log2n_i >= 4'(MinLog2n) && log2n_i <= 4'(MaxLog2n)));
+  a_dst_four_point :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                                      load_i |-> !dst_i || (HasDst && log2n_i == 4'd2));
   a_shift_nonzero :
   assert property (@(posedge clk_i) disable iff (!rst_ni) load_i |-> (shift_i != '0));
 `endif
