@@ -14,8 +14,9 @@ module dy_rdo_dct_mcm #(
     output logic        [  Count-1:0][OutWidth-1:0] product_o
 );
 
-  localparam int unsigned SumWidth = InWidth + 8;
+  localparam int unsigned SumWidth = InWidth + 9;
   localparam int unsigned MaxDigits = 4;
+  localparam int unsigned MaxSpan = 7;
 
   // ===========================================================================
   // Canonical signed digits
@@ -95,8 +96,83 @@ module dy_rdo_dct_mcm #(
     return 1'b0;
   endfunction
 
+  // The top two digits of a fundamental form its lead pair and the lower one
+  // or two its tail. A pair is a basic term (2**span +/- 1) * x, shifted.
+  function automatic bit lead_uses(input int value, input int span, input bit negative);
+    int odd;
+    int top;
+    int next;
+    odd = value >> trailing_zeros(value);
+    if (digit_count(odd) < 2) begin
+      return 1'b0;
+    end
+    top  = digit_position(odd, digit_count(odd) - 1);
+    next = digit_position(odd, digit_count(odd) - 2);
+    return top - next == span && digit_negative(odd, digit_count(odd) - 2) == negative;
+  endfunction
+
+  function automatic bit tail_uses(input int value, input int span, input bit negative);
+    int odd;
+    bit differ;
+    odd = value >> trailing_zeros(value);
+    if (digit_count(odd) != 4) begin
+      return 1'b0;
+    end
+    differ = digit_negative(odd, 1) != digit_negative(odd, 0);
+    return digit_position(odd, 1) - digit_position(odd, 0) == span && differ == negative;
+  endfunction
+
+  function automatic bit basic_needed(input int span, input bit negative);
+    int value;
+    bit used;
+    for (int index = 0; index < Count; index++) begin
+      value = int'(Consts[index]);
+      used  = lead_uses(value, span, negative) || tail_uses(value, span, negative);
+      if (value != 0 && used) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   // ===========================================================================
-  // Fundamentals in two adder levels
+  // Basic terms, shared by every fundamental
+  // ===========================================================================
+
+  logic signed [InWidth-1:0] sample_q;
+  logic signed [SumWidth-1:0] basic[MaxSpan+1][2];
+
+  always_ff @(posedge clk_i) begin
+    sample_q <= x_i;
+  end
+
+  for (genvar span = 0; span <= MaxSpan; span++) begin : gen_span
+    for (genvar negative = 0; negative < 2; negative++) begin : gen_sign
+      localparam int unsigned Width = InWidth + span + 1;
+
+      if (span > 0 && basic_needed(span, negative[0])) begin : gen_basic
+        logic signed [Width-1:0] basic_q;
+        logic signed [Width-1:0] sample;
+
+        assign sample = Width'(x_i);
+
+        always_ff @(posedge clk_i) begin
+          if (negative != 0) begin
+            basic_q <= (sample <<< span) - sample;
+          end else begin
+            basic_q <= (sample <<< span) + sample;
+          end
+        end
+
+        assign basic[span][negative] = SumWidth'(basic_q);
+      end else begin : gen_none
+        assign basic[span][negative] = '0;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Fundamentals
   // ===========================================================================
 
   logic signed [OutWidth-1:0] fundamental[Count];
@@ -117,8 +193,6 @@ module dy_rdo_dct_mcm #(
       assign product_o[index]   = fundamental[First] <<< Shift;
 
     end else begin : gen_build
-      // The top two digits form the leading pair. The lower one or two digits
-      // form a second term, kept as a magnitude and subtracted when negative.
       localparam int TopPos = digit_position(Fundamental, Digits - 1);
       localparam int NextPos = (Digits >= 2) ? digit_position(Fundamental, Digits - 2) : 0;
       localparam bit NextNeg = (Digits >= 2) ? digit_negative(Fundamental, Digits - 2) : 1'b0;
@@ -127,45 +201,36 @@ module dy_rdo_dct_mcm #(
       localparam int LowPos = (Digits == 4) ? digit_position(Fundamental, 0) : 0;
       localparam bit LowNeg = (Digits == 4) ? digit_negative(Fundamental, 0) : 1'b0;
 
-      logic signed [SumWidth-1:0] lead_q;
+      logic signed [SumWidth-1:0] lead;
+      logic signed [SumWidth-1:0] tail;
       logic signed [OutWidth-1:0] fundamental_q;
-      logic signed [SumWidth-1:0] tail_q;
-      logic signed [SumWidth-1:0] sample;
 
-      assign sample = SumWidth'(x_i);
+      if (Digits == 1) begin : gen_one
+        assign lead = SumWidth'(sample_q);
+      end else begin : gen_lead
+        assign lead = basic[TopPos-NextPos][NextNeg] <<< NextPos;
+      end
 
-      always_ff @(posedge clk_i) begin
-        if (Digits == 1) begin
-          lead_q <= sample <<< TopPos;
-        end else if (NextNeg) begin
-          lead_q <= (sample <<< TopPos) - (sample <<< NextPos);
-        end else begin
-          lead_q <= (sample <<< TopPos) + (sample <<< NextPos);
-        end
-
-        if (Digits == 4 && LowTopNeg != LowNeg) begin
-          tail_q <= (sample <<< LowTopPos) - (sample <<< LowPos);
-        end else if (Digits == 4) begin
-          tail_q <= (sample <<< LowTopPos) + (sample <<< LowPos);
-        end else begin
-          tail_q <= sample <<< LowTopPos;
-        end
+      if (Digits == 4) begin : gen_pair
+        assign tail = basic[LowTopPos-LowPos][LowTopNeg!=LowNeg] <<< LowPos;
+      end else begin : gen_single
+        assign tail = SumWidth'(sample_q) <<< LowTopPos;
       end
 
       always_ff @(posedge clk_i) begin
         if (Digits <= 2) begin
-          fundamental_q <= OutWidth'(lead_q);
+          fundamental_q <= OutWidth'(lead);
         end else if (LowTopNeg) begin
-          fundamental_q <= OutWidth'(lead_q - tail_q);
+          fundamental_q <= OutWidth'(lead - tail);
         end else begin
-          fundamental_q <= OutWidth'(lead_q + tail_q);
+          fundamental_q <= OutWidth'(lead + tail);
         end
       end
 
       assign fundamental[index] = fundamental_q;
       assign product_o[index]   = fundamental[index] <<< Shift;
 
-      if (Digits > MaxDigits || TopPos > 7) begin : gen_range
+      if (Digits > MaxDigits || TopPos > MaxSpan) begin : gen_range
         $error("dy_rdo_dct_mcm: constant %0d is outside 1..127", Value);
       end
     end

@@ -226,6 +226,7 @@ module dy_rdo_xform
   logic [StripRows-1:0][MaxN-1:0][AccWidth-1:0] hold_q;
   logic                                         hold_en;
 
+  // Filled when the first output cycle of a strip reaches the hold stage
   assign hold_en = ctrl_q[HoldStage].valid && ctrl_q[HoldStage].index == '0;
 
   if (Groups > 1) begin : gen_hold_pair
@@ -258,6 +259,7 @@ module dy_rdo_xform
         );
       end
 
+      // DST results take the places of the 4-point DCT outputs
       always_comb begin
         result = engine_out;
         if (ctrl_q[HoldStage].dst) begin
@@ -294,11 +296,10 @@ module dy_rdo_xform
       localparam int Size = candidate_size(index);
       localparam int Count = candidate_count(index);
 
-      assign candidate[index] = hold_q[slot_row(
-          slot, Size, Count
-      )][slot_element(
-          slot, Size, Count
-      )];
+      localparam int Row = slot_row(slot, Size, Count);
+      localparam int Element = slot_element(slot, Size, Count);
+
+      assign candidate[index] = hold_q[Row][Element];
 
       if (index > 0) begin : gen_hit
         assign hit[index] = ctrl_q[SelectStage].log2n == dy_log2n_t'(Size) &&
