@@ -142,3 +142,132 @@ commit.
 Arrays over 4,096 bits sit behind ``dy_ram_sp`` (single port) or
 ``dy_ram_1r1w`` (one read and one write port), whose simulation models are
 plain arrays and whose synthesis mapping uses the ASAP7 fakeram macros.
+
+5 RDO transforms
+================
+
+5.1 Structure
+-------------
+
+Every 1-D transform of an RDO lane is one ``dy_rdo_xform``. It loads a strip
+of four vectors of N samples and returns the N-point transform of all four
+vectors, 16 results per cycle over N/4 cycles. Each lane has the four
+instances of the following table.
+
+==================  ===========  =========  =====================================
+Instance            Parent       Direction  Results of one cycle
+==================  ===========  =========  =====================================
+``u_row``           load         forward    four frequencies of each vector
+``u_fwd``           column       forward    four frequencies of each vector
+``u_inv``           column       inverse    four samples of each vector
+``u_row``           output       inverse    16 consecutive samples in raster
+                                            order
+==================  ===========  =========  =====================================
+
+The transforms are the even/odd decomposition (partial butterfly) of H.265.
+A forward N-point stage adds and subtracts mirrored samples. The sums feed the
+N/2-point stage and the differences feed the odd part, whose N/2 outputs are
+the odd frequencies. The odd part multiplies each difference by the
+magnitudes of its matrix column in a shift-and-add block
+(``dy_rdo_dct_mcm``) and sums the signed products of each frequency in an
+adder tree (``dy_rdo_dct_sum``). The inverse (``dy_rdo_dct_inv``) builds each
+stage's odd part from the odd coefficients and combines it with the output of
+the next smaller stage in a final butterfly. Every matrix entry is a constant
+of the wiring, so the transform path has no multiplier and no coefficient
+select.
+
+A size below the largest one passes through the larger stages. The forward
+butterfly adds zero in place of the mirrored sample, and the inverse feeds
+zeros to the odd parts above the size. A 16-point transform therefore runs in
+the even part of the 32-point engine, and every size leaves its results on
+fixed engine outputs. The 4-point DST (``dy_rdo_dst``) is a separate
+shift-and-add block of the small lane whose results replace the 4-point DCT
+outputs when the job is a luma 4×4.
+
+The lanes differ as shown in the following table.
+
+=====  ==========  ==========  ===  =================  ========================
+Lane   MaxLog2n    Sizes       DST  Vectors per cycle  Engines per instance
+=====  ==========  ==========  ===  =================  ========================
+Small  3           4, 8        yes  4                  four 8-point, four DST
+Large  5           8, 16, 32   no   2                  two 32-point
+=====  ==========  ==========  ===  =================  ========================
+
+The large lane's engines take vectors 0 and 1 from ``strip_i`` in the load
+cycle and vectors 2 and 3 from the strip register one cycle later. A strip
+occupies them for two cycles, so the large lane does not accept a 4-point
+transform, and the assertion ``a_size_in_range`` checks this. The dispatcher
+sends every 4×4 TU to the small lane.
+
+5.2 Constant multiplication
+---------------------------
+
+Each constant is split into an odd fundamental and a power of two, and equal
+fundamentals of one sample are built once. A fundamental below 128 has at
+most four nonzero canonical signed digits. Its top two digits form a lead
+term and the remaining one or two a tail term. A two-digit term is a basic
+term ``(x << k) ± x`` shifted left. The first adder level forms each basic
+term that a sample needs once, and the second level adds the lead and tail of
+each fundamental. Both levels are registered.
+
+5.3 Timing
+----------
+
+Results of all four vectors are captured in a hold register when the last
+vector pair leaves the engines and stay there for N/4 cycles. A select by
+size and output cycle then picks the 16 results of each cycle, which pass
+through the rounding adder and the shift and clip stage. The load-to-output
+latency is ``xform_latency`` (5 + MaxLog2n cycles) for every size, as shown in
+the following table for a load in cycle 0.
+
+===========================================  ===============================
+Step                                         Cycle
+===========================================  ===============================
+Engine input, large lane vectors 0 and 1     0
+Engine input, large lane vectors 2 and 3,    1
+small lane all vectors
+Last engine adder                            MaxLog2n + 2
+Hold valid                                   MaxLog2n + 3 to
+                                             MaxLog2n + 2 + N/4
+Rounding register                            MaxLog2n + 4 onward
+``data_o``, ``valid_o``                      MaxLog2n + 5 onward
+===========================================  ===============================
+
+Each engine stage holds one carry-propagate adder. The first stage also has
+the input selects, and the stage ahead of the rounding register has the
+output select.
+
+5.4 Cell count
+--------------
+
+The following table gives the generic cell count of one ``dy_rdo_xform`` for
+each parameter set that the lanes instantiate. Each figure comes from Yosys
+0.69 with yosys-slang, run on the module alone as
+
+.. code-block:: text
+
+   yosys -p "read_slang -D SYNTHESIS --top dy_rdo_xform -GMaxLog2n=<L>
+             -GInverse=<I> -GRasterOut=<R> -GOutWidth=<W>
+             rtl/pkg/dy_pkg.sv rtl/rdo/dy_rdo_pkg.sv rtl/rdo/dy_rdo_dct_*.sv
+             rtl/rdo/dy_rdo_dst.sv rtl/rdo/dy_rdo_xform.sv;
+             synth -flatten -noabc -top dy_rdo_xform; stat"
+
+The matrix-product column is the same command on the previous
+``dy_rdo_xform``, which multiplied every operand by a selected coefficient
+(16 slots times N general multipliers).
+
+==========================  =====  =========  ==============  ==============
+Parameter set               Uses   Instances  Matrix product  Butterflies
+==========================  =====  =========  ==============  ==============
+L = 5, forward              large  2          544,380         297,688
+L = 5, inverse              large  1          515,094         289,637
+L = 5, inverse, raster      large  1          565,221         289,701
+L = 3, forward              small  2          131,497         72,810
+L = 3, inverse              small  1          130,214         72,762
+L = 3, inverse, raster      small  1          149,268         73,140
+All eight instances                           2,711,551       1,466,236
+==========================  =====  =========  ==============  ==============
+
+The raster sets use ``OutWidth`` 18 and the others 16. The matrix product
+held 16 × N general multipliers per instance, 2,560 in all, and the synthesis
+logs of the butterfly sets hold no multiplier cell.
