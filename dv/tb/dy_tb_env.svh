@@ -328,7 +328,6 @@ class dy_tb_env;
     model     = new(TbCfg);
     cov       = new;
     if (!$value$plusargs("CASES=%s", cases_dir)) cases_dir = "dv/tests/cases";
-    model.with_pruner = TbPrunerModes;
   endfunction
 
   function void error(string text);
@@ -717,8 +716,7 @@ class dy_tb_env;
 
   // The design's decisions equal the fast model's when the streams match, so
   // the fast model's summed cost stands for the design's. With the design
-  // left out, the model runs with its pruner whatever TbPrunerModes says,
-  // and the same search without pruner modes is printed beside it.
+  // left out, the same search without pruner modes is printed beside it.
   task run_rdcost(bit with_design);
     string       sources    [4] = '{"testsrc2", "mandelbrot", "smptehdbars", "noise"};
     int unsigned widths     [4] = '{200, 72, 1032, 136};
@@ -739,7 +737,6 @@ class dy_tb_env;
     exhaustive.search = DyModelExhaustive;
     plain             = new(TbCfg);
     plain.with_pruner = 1'b0;
-    if (!with_design) model.with_pruner = 1'b1;
     foreach (fast_sum[q]) begin
       fast_sum[q]  = 0;
       plain_sum[q] = 0;

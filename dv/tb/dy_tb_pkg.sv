@@ -15,10 +15,6 @@ package dy_tb_pkg;
 
   localparam int unsigned MaxOutstandingBursts = TbCfg.MaxOutstanding;
 
-  // Pruner modes in the model's candidate list. Off until the design's list
-  // holds them.
-  localparam bit TbPrunerModes = 1'b0;
-
   `include "dy_tb_picture.svh"
   `include "dy_tb_job.svh"
   `include "dy_tb_records.svh"
