@@ -116,14 +116,32 @@ reset_midway       reset under traffic with the AXI slave and sinks running, an
                    next tag
 reset_twice        two resets under traffic before the final job
 dr*                design-review cases of section 3
+nxn_bottom_left    4×4 cells of random level at QP 12, four tiles, so NxN CUs
+                   are chosen and their PUs 1 and 3 predict from substituted
+                   bottom-left samples (fails with fewer than 16 NxN CUs or no
+                   such PU in planar or modes 2 to 9)
+edge_modes         straight edges at 45° in both senses and steeper negative
+                   angles across tile and picture edges, four tiles (fails
+                   unless PUs on those edges choose mode 2 and modes 11 to 25)
+chroma_overlap     smooth luma under dense chroma texture at QP 22, one tile,
+                   eight regions, so chroma of a region runs while luma of the
+                   next region is decided (checked through bit-exact output)
 =================  ====================================================================
 
 The long list (``make test-tb-long``) holds four-tile pictures over several
 CTU rows, random tests on eight seeds, the throughput runs and the RD-cost
-runs. The throughput runs use 3840×128 with four tiles, 150-cycle latency and
+runs. The throughput runs use 3840×256 with four tiles, 150-cycle latency and
 25 % TREADY deassertion, with thresholds off and with thresholds on that never
-fire. They print the cycles per CTU from START to the done interrupt and fail
-above the required 4,600.
+fire. The steady-state window opens when the first CTU row has left both
+streams and closes when the last row starts on a stream. At both points the
+test reads JOB_CYCLES and PRED_BUSY over APB. It fails when the window takes
+more than 4,600 cycles per CTU that left both streams, when the predictor is
+busy in less than 85 % of the window's cycles, when a counter reads zero while
+BUSY is high, and when JOB_CYCLES disagrees with the testbench's own count. The
+cycles per CTU from START to the done interrupt are checked against 4,600 as
+well. ``make test-tb-long`` collects these lines, and the design's ``PERF``
+lines where they are printed, in ``build/tb/perf_summary_8b.txt`` and
+``_10b.txt``.
 ``rdcost`` runs the smoke picture at QP 22, 27, 32 and 37 through the design,
 bit-exact against the fast model, and fails when the summed RD cost is more
 than 8 % above the model's exhaustive search. ``rdcost_model`` measures the
@@ -147,7 +165,8 @@ DR-01   ``dr01_w104`` and ``dr01_h112`` (widths 40 and 8 above a multiple of 64,
         heights 56 and 112, so forced 32×32 and 16×16 nodes), each also with
         random thresholds (``_th``), and ``dr01_w1064`` with four tiles and
         firing thresholds. Bit-exact against the model within the watchdog.
-DR-02   ``perf_4k_off`` and ``perf_4k_never`` report cycles per CTU.
+DR-02   ``perf_4k_off`` and ``perf_4k_never`` report cycles per CTU and
+        predictor busy in steady state.
 DR-03   ``reset_midway`` and ``reset_twice``. Cut packets are dropped by the
         sinks, stale read data of the earlier job keeps arriving after the
         reset, and the next job must be bit-exact.
@@ -160,11 +179,17 @@ DR-05   ``dr05_reject`` (960 wide, four tiles) expects the error interrupt and
 DR-06   ``dr06_load`` loads four tiles with flat and noisy blocks at QP 22, so
         4×4 children commit while parents' passes wait. Checked through
         bit-exact output only.
-DR-07   ``dr07_fire`` sets TH16 to its maximum, so every 16×16 node stops with
-        children in flight, and TH32 and TH8 to values that fire on part of
-        the picture.
-DR-08   ``dr08_flat_stall`` streams flat content with 20 % and 10 % TREADY and
-        a 3,000-cycle stall of both streams.
+DR-07   ``dr07_fire`` runs four tiles of 16×16 patches (flat, ramp, weak and
+        strong noise) at QP 27 with thresholds that fire on part of the nodes
+        of every level. The test fails unless every level fires on some but
+        not all of its nodes, counted from the model's decisions. Whether a
+        child is in flight when its parent resolves is not visible at the
+        ports.
+DR-08   ``dr08_flat_stall`` streams a flat picture with one noisy 8×8 block
+        in about 24, with both streams held off again and again for 1,000
+        to 4,000 cycles. It fails unless at least a quarter of the 32×32 and
+        16×16 nodes resolve unsplit without a threshold, and unless each
+        stream was held off with TVALID high for at least 4,000 cycles.
 DR-09   ``dr09_qpy`` alternates the map between 0 and +4 at every CTU on
         content with flat regions, and ``dr09_extremes`` drives the QP clip.
         The region QpY is compared with the model and with the structural
@@ -309,9 +334,16 @@ The following checks are not in place yet:
 * The scoreboard counts the chosen luma mode at every PU size and prints how
   many of the 140 pairs were hit, but no covergroup is written and no line,
   branch or cover-point coverage is collected or merged over tests.
-* Predictor busy, the 4×4 loop latency distribution and the late unsplit
-  costs of DR-11 need internal signals and are not measured. The throughput
-  runs report cycles per CTU only.
+* The 4×4 loop latency distribution and the late unsplit costs of DR-11 need
+  internal signals and are not measured by the testbench. The throughput
+  runs copy them from the design's ``PERF`` lines where those are printed.
+* Mode 34 cannot be chosen at the top level. No pruner bin is 34, and no MPM
+  derived from a neighbor's mode is 34 unless that mode is 34, so mode 34
+  is exercised by the predictor unit test only. ``edge_modes`` counts it but
+  does not require it.
+* A child in flight when its parent resolves (DR-07), and chroma of one
+  region overlapping luma of the next, are not visible at the ports.
+  ``dr07_fire`` and ``chroma_overlap`` make them likely and check the output.
 * DR-06 and DR-08 are checked only through bit-exact output. Their assertions
   on capture order and copy count belong to the RTL.
 * The first error address of an AXI error response has no register in the

@@ -11,6 +11,8 @@ class dy_tb_apb_agent;
   localparam bit [11:0] RegStatus = 12'h00C;
   localparam bit [11:0] RegIrqEnable = 12'h010;
   localparam bit [11:0] RegIrqStatus = 12'h014;
+  localparam bit [11:0] RegJobCycles = 12'h020;
+  localparam bit [11:0] RegPredBusy = 12'h024;
   localparam bit [11:0] RegLumaBaseLo = 12'h040;
   localparam bit [11:0] RegLumaBaseHi = 12'h044;
   localparam bit [11:0] RegCbBaseLo = 12'h048;

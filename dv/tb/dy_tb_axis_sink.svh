@@ -14,6 +14,10 @@ class dy_tb_axis_sink;
   int unsigned          ready_percent                                                   = 100;
   longint unsigned      stall_from;
   longint unsigned      stall_until;
+  int unsigned          stall_min;  // repeated stalls when stall_max is nonzero
+  int unsigned          stall_max;
+  int unsigned          stall_gap_min;
+  int unsigned          stall_gap_max;
   bit                   drop_cut;  // a cut packet is expected after a reset
 
   // State
@@ -25,6 +29,8 @@ class dy_tb_axis_sink;
 
   // Statistics
   longint unsigned      beats;
+  longint unsigned      stalled_valid;  // stall cycles with TVALID high
+  int unsigned          stalls;
   int unsigned          packets;
   int unsigned          cut_packets;
   int unsigned          errors;
@@ -103,6 +109,13 @@ class dy_tb_axis_sink;
       cycle++;
       if (ready_now && vif.cb.tvalid) begin
         take(vif.cb.tdata, vif.cb.tlast, vif.cb.tdest, vif.cb.tuser);
+      end
+      if (!ready_now && vif.cb.tvalid && cycle > stall_from && cycle <= stall_until)
+        stalled_valid++;
+      if (stall_max != 0 && cycle >= stall_until) begin
+        stall_from  = cycle + $urandom_range(stall_gap_max, stall_gap_min);
+        stall_until = stall_from + $urandom_range(stall_max, stall_min);
+        stalls++;
       end
       ready_now = $urandom_range(99) < ready_percent;
       if (cycle >= stall_from && cycle < stall_until) ready_now = 0;

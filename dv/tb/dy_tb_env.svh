@@ -13,7 +13,7 @@ class dy_tb_settings;
   int unsigned tile_cols = 1;
   int pic_qp = -100;  // random in 22..37 when left here
   string qpmap = "off";
-  string thresholds = "off";  // off, fire, never, random
+  string thresholds = "off";  // off, fire, share, never, random
   bit cross_4k;
   bit jitter_weights;
   int unsigned latency = 150;
@@ -21,6 +21,8 @@ class dy_tb_settings;
   int unsigned syn_ready = 100;
   int unsigned rec_ready = 100;
   int unsigned stall_cycles;  // both streams held off once
+  int unsigned stall_max;  // both streams held off repeatedly, 1/4 to all of it
+  string reach;  // case the test must be shown to reach
   int unsigned error_beats;  // beats answered with SLVERR or DECERR
   int unsigned reset_midway;  // resets under traffic before the last job
   bit expect_reject;
@@ -28,6 +30,7 @@ class dy_tb_settings;
   bit dirty_high_bits;
   int unsigned watchdog = 40000;
   int unsigned max_cycles_per_ctu;  // throughput target, zero for none
+  int unsigned min_pred_busy;  // predictor busy target in percent
 
   function new(string name);
     this.name = name;
@@ -193,15 +196,24 @@ class dy_tb_settings;
         pic_qp = 22;
       end
       "dr07_fire": begin
-        thresholds = "fire";
+        source = "patches";
+        synthetic = 1;
+        width = 1024;
+        height = 128;
+        tile_cols = 4;
+        pic_qp = 27;
+        thresholds = "share";
+        reach = "fire";
       end
       "dr08_flat_stall": begin
-        source = "flat";
-        width = 128;
-        height = 64;
-        syn_ready = 20;
-        rec_ready = 10;
-        stall_cycles = 3000;
+        source = "sparse";
+        synthetic = 1;
+        width = 256;
+        height = 128;
+        syn_ready = 60;
+        rec_ready = 40;
+        stall_max = 4000;
+        reach = "parents";
       end
       "dr09_qpy": begin
         source = "blocks";
@@ -219,12 +231,39 @@ class dy_tb_settings;
         qpmap = "extremes";
       end
 
+      // Corner cases of the requirements
+      "nxn_bottom_left": begin
+        source = "fine";
+        synthetic = 1;
+        width = 1024;
+        height = 64;
+        tile_cols = 4;
+        pic_qp = 12;
+        reach = "nxn";
+      end
+      "edge_modes": begin
+        source = "diagonal";
+        synthetic = 1;
+        width = 1032;
+        height = 128;
+        tile_cols = 4;
+        pic_qp = 22;
+        reach = "edge_modes";
+      end
+      "chroma_overlap": begin
+        source = "chroma";
+        synthetic = 1;
+        width = 256;
+        height = 128;
+        pic_qp = 22;
+      end
+
       // Long list
       "perf_4k_off": begin
         source = "ramp";
         synthetic = 1;
         width = 3840;
-        height = 128;
+        height = 256;
         tile_cols = 4;
         syn_ready = 75;
         rec_ready = 75;
@@ -235,7 +274,7 @@ class dy_tb_settings;
         source = "ramp";
         synthetic = 1;
         width = 3840;
-        height = 128;
+        height = 256;
         tile_cols = 4;
         syn_ready = 75;
         rec_ready = 75;
@@ -251,6 +290,7 @@ class dy_tb_settings;
       default: return 0;
     endcase
     if (pic_qp == -100) pic_qp = $urandom_range(37, 22);
+    if (max_cycles_per_ctu != 0) min_pred_busy = 85;
     return 1;
   endfunction
 
@@ -297,6 +337,18 @@ class dy_tb_env;
   longint unsigned      job_cycles;
   bit                   job_done;
   int unsigned          ctus;
+  dy_tb_reach           reach;
+  bit                   model_only;
+
+  // Throughput window, from the first CTU row out to the last row's start
+  bit                   perf_stop;
+  int unsigned          perf_points;
+  longint unsigned      perf_cycle      [2];
+  longint unsigned      perf_job_cycles [2];
+  longint unsigned      perf_pred_busy  [2];
+  int unsigned          perf_ctus       [2];
+  bit                   perf_valid      [2];
+  string                perf_lines      [$];
 
   function new(virtual dy_tb_ctrl_if ctrl, virtual dy_tb_apb_if apb_vif,
                virtual dy_tb_axi_if axi_vif, virtual dy_tb_axis_if syn_vif,
@@ -310,6 +362,7 @@ class dy_tb_env;
     rec       = new(rec_vif, StreamRecon, null);
     model     = new(TbCfg);
     if (!$value$plusargs("CASES=%s", cases_dir)) cases_dir = "dv/tests/cases";
+    model_only = $test$plusargs("MODEL_ONLY");
   endfunction
 
   function void error(string text);
@@ -357,6 +410,12 @@ class dy_tb_env;
           th32: 32'd600000 << (2 * (bit_depth - 8)),
           th16: '1,
           th8: 32'd20000 << (2 * (bit_depth - 8))
+      };
+      "share":
+      job.thresh = '{
+          th32: 32'd8000 << (2 * (bit_depth - 8)),
+          th16: 32'd3000 << (2 * (bit_depth - 8)),
+          th8: 32'd1200 << (2 * (bit_depth - 8))
       };
       "never": job.thresh = '{th32: 32'd1, th16: 32'd1, th8: 32'd1};
       "random":
@@ -469,6 +528,69 @@ class dy_tb_env;
       rec.stall_from  = rec.cycle + 1500;
       rec.stall_until = rec.stall_from + settings.stall_cycles;
     end
+    if (settings.stall_max > 0) begin
+      syn.stall_min     = settings.stall_max / 4;
+      syn.stall_max     = settings.stall_max;
+      syn.stall_gap_min = settings.stall_max / 4;
+      syn.stall_gap_max = settings.stall_max;
+      rec.stall_min     = syn.stall_min;
+      rec.stall_max     = syn.stall_max;
+      rec.stall_gap_min = syn.stall_gap_min;
+      rec.stall_gap_max = syn.stall_gap_max;
+    end
+  endfunction
+
+  // A directed test that cannot reach its case asserts nothing, so it fails
+  function void check_reach();
+    reach = new(job);
+    reach.count(model.ctus);
+    $display("reach: %s", reach.summary());
+    case (settings.reach)
+      "fire": begin
+        for (int l = 0; l < 3; l++) begin
+          if (reach.fired[l] == 0 || reach.fired[l] == reach.examined[l]) begin
+            error($sformatf(
+                  "reach: threshold of level %0d fired on %0d of %0d nodes, not on a share",
+                  32 >> l,
+                  reach.fired[l],
+                  reach.examined[l]
+                  ));
+          end
+        end
+      end
+      "parents": begin
+        for (int l = 0; l < 2; l++) begin
+          if (4 * reach.parent_wins[l] < reach.examined[l] || reach.parent_wins[l] == reach.examined[l]) begin
+            error($sformatf(
+                  "reach: %0dx%0d parents won %0d of %0d nodes, not between a quarter and all",
+                  32 >> l,
+                  32 >> l,
+                  reach.parent_wins[l],
+                  reach.examined[l]
+                  ));
+          end
+        end
+      end
+      "nxn": begin
+        if (reach.nxn_cus < 16 || reach.late_pus_bottom_left == 0) begin
+          error($sformatf(
+                "reach: %0d NxN CUs, %0d of their PUs 1 and 3 chose planar or modes 2 to 9",
+                reach.nxn_cus,
+                reach.late_pus_bottom_left
+                ));
+        end
+      end
+
+      // Mode 34 is never a candidate, because no pruner bin and no MPM
+      // derived from other modes is 34, so it is counted but not required
+      "edge_modes": begin
+        if (reach.edge_modes[0] == 0) error("reach: no PU on a tile or picture edge chose mode 2");
+        if (reach.edge_modes[2] == 0) begin
+          error("reach: no PU on a tile or picture edge chose a mode of 11 to 25");
+        end
+      end
+      default: ;
+    endcase
   endfunction
 
   // ===========================================================================
@@ -558,6 +680,8 @@ class dy_tb_env;
     if (!make_job(previous)) return;
     predict();
     $display("job: %s, %s", picture.name, job.describe());
+    if (model.error == "") check_reach();
+    if (model_only) return;
     load_memory();
     configure_agents();
     apb.program_job(job);
@@ -578,7 +702,15 @@ class dy_tb_env;
     end
 
     apb.start();
+    perf_stop   = 0;
+    perf_points = 0;
+    if (settings.min_pred_busy != 0) begin
+      fork
+        perf_window();
+      join_none
+    end
     wait_done(cut_after, done);
+    perf_stop = 1;
   endtask
 
   // A rejected descriptor starts nothing and raises the error interrupt
@@ -598,6 +730,149 @@ class dy_tb_env;
       error("a rejected descriptor produced bus or stream traffic");
     end
     apb.write(apb.RegIrqStatus, 32'h3);
+  endtask
+
+  // ===========================================================================
+  // Throughput counters
+  // ===========================================================================
+
+  function bit first_row_out();
+    for (int unsigned t = 0; t < job.tile_cols; t++) begin
+      for (int s = 0; s < 2; s++) begin
+        if (scoreboard.received[s][t].size() < job.col_bound(t + 1) - job.col_bound(t)) return 0;
+      end
+    end
+    return 1;
+  endfunction
+
+  // A counter that reads zero during a job cannot be checked, so it fails
+  task read_counters(int point);
+    bit [31:0] job_value;
+    bit [31:0] pred_value;
+    bit [31:0] status;
+    bit        job_error;
+    bit        pred_error;
+    perf_cycle[point] = axi.cycle;
+    perf_ctus[point]  = scoreboard.ctus_done();
+    apb.transfer(1'b0, apb.RegJobCycles, '0, job_value, job_error);
+    apb.transfer(1'b0, apb.RegPredBusy, '0, pred_value, pred_error);
+    apb.read(apb.RegStatus, status);
+    perf_job_cycles[point] = job_value;
+    perf_pred_busy[point]  = pred_value;
+    perf_valid[point]      = !job_error && !pred_error && job_value != 0 && pred_value != 0;
+    if (!status[0]) begin
+      error($sformatf("perf: BUSY is low at window point %0d, before the job's last row", point));
+      perf_valid[point] = 0;
+      return;
+    end
+    if (job_error || job_value == 0) begin
+      error($sformatf(
+            "perf: JOB_CYCLES (0x020) reads %0d with PSLVERR %0d while BUSY is high, so cycles per CTU cannot be checked against it",
+            job_value,
+            job_error
+            ));
+    end
+    if (pred_error || pred_value == 0) begin
+      error($sformatf(
+            "perf: PRED_BUSY (0x024) reads %0d with PSLVERR %0d while BUSY is high, so predictor busy cannot be measured",
+            pred_value,
+            pred_error
+            ));
+    end
+  endtask
+
+  task perf_window();
+    if (job.ctu_rows() < 3) begin
+      error($sformatf("perf: %0d CTU rows leave no window between the first and the last row",
+                      job.ctu_rows()));
+      return;
+    end
+    while (!first_row_out()) begin
+      if (perf_stop) return;
+      @(ctrl.cb);
+    end
+    read_counters(0);
+    perf_points = 1;
+    while (scoreboard.highest_row < int'(job.ctu_rows()) - 1) begin
+      if (perf_stop) return;
+      @(ctrl.cb);
+    end
+    read_counters(1);
+    perf_points = 2;
+  endtask
+
+  // Steady state is the window between the two points. Both register
+  // samples take the same APB path, so their difference must equal the
+  // testbench's count exactly.
+  task check_perf();
+    bit [31:0]       final_cycles;
+    bit              slverr;
+    longint unsigned window;
+    longint unsigned counted;
+    longint unsigned busy;
+    int unsigned     window_ctus;
+    real             percent;
+    if (perf_points < 2) begin
+      error($sformatf("perf: only %0d of the two window points were reached", perf_points));
+      return;
+    end
+    window      = perf_cycle[1] - perf_cycle[0];
+    window_ctus = perf_ctus[1] - perf_ctus[0];
+    if (window_ctus == 0) begin
+      error("perf: no CTU left both streams inside the window");
+      return;
+    end
+    perf_lines.push_back($sformatf(
+                         "performance: steady state %0d cycles for %0d CTUs, %0d cycles per CTU",
+                         window,
+                         window_ctus,
+                         window / window_ctus
+                         ));
+    if (window > longint'(settings.max_cycles_per_ctu) * window_ctus) begin
+      error($sformatf(
+            "steady state %0d cycles per CTU, above the target of %0d",
+            window / window_ctus,
+            settings.max_cycles_per_ctu
+            ));
+    end
+
+    apb.transfer(1'b0, apb.RegJobCycles, '0, final_cycles, slverr);
+    if (slverr || final_cycles == 0) begin
+      error($sformatf("perf: JOB_CYCLES (0x020) reads %0d with PSLVERR %0d after the job",
+                      final_cycles, slverr));
+    end else if (final_cycles + 16 < job_cycles || final_cycles > job_cycles + 16) begin
+      error($sformatf(
+            "perf: JOB_CYCLES reads %0d after the job, the testbench counted %0d from START to the done interrupt",
+            final_cycles,
+            job_cycles
+            ));
+    end
+    if (!perf_valid[0] || !perf_valid[1]) return;
+
+    counted = perf_job_cycles[1] - perf_job_cycles[0];
+    busy    = perf_pred_busy[1] - perf_pred_busy[0];
+    if (counted != window) begin
+      error($sformatf("perf: JOB_CYCLES advanced %0d cycles over a window of %0d", counted,
+                      window));
+    end
+    if (busy > counted) begin
+      error($sformatf("perf: PRED_BUSY advanced %0d cycles over a window of %0d", busy, counted));
+      return;
+    end
+    percent = 100.0 * real'(busy) / real'(counted);
+    perf_lines.push_back($sformatf(
+                         "performance: steady state predictor busy %0d of %0d cycles, %0.1f %%",
+                         busy,
+                         counted,
+                         percent
+                         ));
+    if (busy * 100 < counted * settings.min_pred_busy) begin
+      error($sformatf(
+            "steady state predictor busy %0.1f %%, below the target of %0d %%",
+            percent,
+            settings.min_pred_busy
+            ));
+    end
   endtask
 
   // ===========================================================================
@@ -679,6 +954,14 @@ class dy_tb_env;
     run_job(done);
     if (!done || settings.expect_reject) return;
     check_end(settings.error_beats != 0);
+    if (settings.stall_max != 0) begin
+      $display("stalls: syntax held off %0d cycles with TVALID high, recon %0d", syn.stalled_valid,
+               rec.stalled_valid);
+      if (syn.stalled_valid < settings.stall_max || rec.stalled_valid < settings.stall_max) begin
+        error("a stream was held off for less than one long stall while it had data to send");
+      end
+    end
+    if (settings.min_pred_busy != 0) check_perf();
     if (settings.max_cycles_per_ctu != 0 && job_cycles > longint'(settings.max_cycles_per_ctu) * ctus) begin
       error($sformatf(
             "%0d cycles per CTU, above the target of %0d",
@@ -812,6 +1095,11 @@ class dy_tb_env;
     if (ctus != 0 && job_done) begin
       $display("performance: %0d cycles for %0d CTUs, %0d cycles per CTU", job_cycles, ctus,
                job_cycles / ctus);
+    end
+    foreach (perf_lines[i]) $display("%s", perf_lines[i]);
+    if (model_only) begin
+      $display("TEST %s MODEL ONLY: %0d errors", settings.name, total);
+      return;
     end
     $display("TEST %s %s: %0d errors", settings.name, total == 0 ? "PASSED" : "FAILED", total);
   endfunction

@@ -73,7 +73,8 @@ class dy_tb_picture;
   // Synthetic content
   // ===========================================================================
 
-  // kind: flat, noise, blocks (flat and noisy 8x8 blocks), ramp, saturated
+  // kind: flat, noise, blocks (flat and noisy 8x8 blocks), ramp, saturated,
+  // patches, sparse, fine, diagonal, chroma
   function void synthesize(string kind, int unsigned seed);
     int unsigned top;
     int unsigned value;
@@ -89,6 +90,11 @@ class dy_tb_picture;
             "noise":     value = $urandom_range(top);
             "ramp":      value = ((x + 2 * y) << (bit_depth - 8)) % (top + 1);
             "saturated": value = ((x / 4 + y / 4 + p) % 2) ? top : 0;
+            "patches":   value = patch_sample(p, x, y, seed);
+            "sparse":    value = sparse_sample(p, x, y, seed);
+            "fine":      value = fine_sample(p, x, y, seed);
+            "diagonal":  value = diagonal_sample(p, x, y, seed);
+            "chroma":    value = chroma_sample(p, x, y);
             default: begin
               noisy = ((x >> (p == 0 ? 3 : 2)) * 7 + (y >> (p == 0 ? 3 : 2)) * 3 + seed) % 5;
               value = noisy == 0 ? $urandom_range(top) : (top + 1) / 4 + 40 * p;
@@ -98,6 +104,79 @@ class dy_tb_picture;
         end
       end
     end
+  endfunction
+
+  // 8-bit level at the picture's bit depth
+  function int unsigned scale(int value);
+    if (value < 0) value = 0;
+    if (value > 255) value = 255;
+    return (int'(value) << (bit_depth - 8)) | (int'(value) >> (16 - bit_depth));
+  endfunction
+
+  function int unsigned cell_hash(int unsigned x, int unsigned y, int unsigned seed);
+    int unsigned h;
+    h = (x * 32'h9E37_79B1) ^ (y * 32'h85EB_CA77) ^ (seed * 32'hC2B2_AE3D);
+    h ^= h >> 15;
+    h *= 32'h2C1B_3C6D;
+    h ^= h >> 13;
+    return h;
+  endfunction
+
+  // One kind per 16x16 luma block (8x8 in chroma): flat, ramp, weak or
+  // strong noise
+  function int unsigned patch_sample(int p, int unsigned x, int unsigned y, int unsigned seed);
+    int unsigned shift;
+    int unsigned pick;
+    shift = p == 0 ? 4 : 3;
+    pick  = cell_hash(x >> shift, y >> shift, seed) % 20;
+    if (pick < 9) return scale(90 + 30 * p + 4 * int'((x >> shift) % 3));
+    if (pick < 14) return scale(40 + int'(x % 64) + int'(y % 64) + 20 * p);
+    if (pick < 17) return scale(120 + $urandom_range(12) - 6);
+    return scale(128 + $urandom_range(160) - 80);
+  endfunction
+
+  // Flat picture with about one 8x8 luma block in 24 of noise
+  function int unsigned sparse_sample(int p, int unsigned x, int unsigned y, int unsigned seed);
+    int unsigned shift;
+    shift = p == 0 ? 3 : 2;
+    if (cell_hash(x >> shift, y >> shift, seed) % 24 == 0) return scale($urandom_range(255));
+    return scale(100 + 25 * p + int'((x >> 5) % 2) * 3);
+  endfunction
+
+  // A level per 4x4 luma cell with light noise, so 4x4 PUs win
+  function int unsigned fine_sample(int p, int unsigned x, int unsigned y, int unsigned seed);
+    int unsigned shift;
+    shift = p == 0 ? 2 : 1;
+    return scale(30 + int'(cell_hash(x >> shift, y >> shift, seed + p) % 200) +
+                 $urandom_range(8) - 4);
+  endfunction
+
+  // Straight edges, one direction per 64x32 luma strip: 45 degrees in
+  // either sense or a steeper negative angle, so that every direction meets
+  // tile and picture edges somewhere
+  function int unsigned diagonal_sample(int p, int unsigned x, int unsigned y,
+                                        int unsigned seed);
+    int unsigned sx;
+    int unsigned sy;
+    int unsigned slope;
+    int position;
+    sx = p == 0 ? x : 2 * x;
+    sy = p == 0 ? y : 2 * y;
+    case (cell_hash(sx >> 6, sy >> 5, seed) % 3)
+      0:       position = int'(sx + sy);
+      1:       position = int'(sx) - int'(sy) + 4096;
+      default: begin
+        slope = 1 + cell_hash(sx >> 5, sy >> 5, seed) % 3;
+        position = int'(sx) - int'(slope * sy) + 4096 * 4;
+      end
+    endcase
+    return scale(((position / 3) % 2) ? 200 - 30 * p : 50 + 30 * p);
+  endfunction
+
+  // Smooth luma under dense chroma texture
+  function int unsigned chroma_sample(int p, int unsigned x, int unsigned y);
+    if (p == 0) return scale(80 + int'((x + y) % 128) / 2);
+    return scale(128 + ((x / 2 + y / 3 + p) % 2 ? 60 : -60) + $urandom_range(40) - 20);
   endfunction
 
 endclass

@@ -17,6 +17,7 @@ package dy_tb_pkg;
 
   `include "dy_tb_picture.svh"
   `include "dy_tb_job.svh"
+  `include "dy_tb_reach.svh"
   `include "dy_tb_records.svh"
   `include "dy_tb_apb_agent.svh"
   `include "dy_tb_axi_slave.svh"

@@ -19,6 +19,7 @@ class dy_tb_scoreboard;
   int unsigned     compared_packets;
   int unsigned     max_reports                         = 12;
   int unsigned     reports;
+  int              highest_row                         = -1;  // on either stream
 
   // Luma modes chosen, by log2 PU size minus 2
   int unsigned     mode_hits        [4][      35];
@@ -379,6 +380,7 @@ class dy_tb_scoreboard;
   function void packet_start(dy_tb_stream_e stream, int unsigned tile, int unsigned ctu_y);
     int unsigned row;
     int unsigned cols;
+    if (int'(ctu_y) > highest_row) highest_row = ctu_y;
     if (ctu_y < 2) return;
     row = ctu_y - 2;
     for (int unsigned t = 0; t < job.tile_cols; t++) begin
@@ -510,6 +512,17 @@ class dy_tb_scoreboard;
         end
       end
     end
+  endfunction
+
+  // CTUs whose packets have left on both streams
+  function int unsigned ctus_done();
+    int unsigned count;
+    count = 0;
+    for (int t = 0; t < NumTiles; t++) begin
+      count += received[StreamSyntax][t].size() < received[StreamRecon][t].size() ?
+          received[StreamSyntax][t].size() : received[StreamRecon][t].size();
+    end
+    return count;
   endfunction
 
   function void count_modes(dy_tb_beat_t cu);

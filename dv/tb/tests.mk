@@ -30,9 +30,21 @@ test-tb: $(addprefix tb-build-,$(VARIANTS))
 	$(TB_RUN) $(TB_BUILD)/tb_8b/dy_tb_8b dv/tb/tests.list $(TB_BUILD)/logs_8b $(TB_KNOWN)
 	$(TB_RUN) $(TB_BUILD)/tb_10b/dy_tb_10b dv/tb/tests.list $(TB_BUILD)/logs_10b $(TB_KNOWN)
 
+# Throughput lines of the perf tests, with the PERF lines of the design's
+# monitor where it prints them
+define perf-summary
+for log in $(TB_BUILD)/logs_$(1)/perf_*.log; do \
+  echo "== $$log"; \
+  grep -e '^performance:' -e '^PERF ' -e '^TEST ' "$$log"; \
+  grep -q '^PERF ' "$$log" || echo "no PERF lines in this log"; \
+done > $(TB_BUILD)/perf_summary_$(1).txt; cat $(TB_BUILD)/perf_summary_$(1).txt
+endef
+
 test-tb-long: $(addprefix tb-build-,$(VARIANTS))
-	$(TB_RUN) $(TB_BUILD)/tb_8b/dy_tb_8b dv/tb/tests_long.list $(TB_BUILD)/logs_8b $(TB_KNOWN)
-	$(TB_RUN) $(TB_BUILD)/tb_10b/dy_tb_10b dv/tb/tests_long.list $(TB_BUILD)/logs_10b $(TB_KNOWN)
+	$(TB_RUN) $(TB_BUILD)/tb_8b/dy_tb_8b dv/tb/tests_long.list $(TB_BUILD)/logs_8b $(TB_KNOWN); \
+	  status=$$?; $(call perf-summary,8b); exit $$status
+	$(TB_RUN) $(TB_BUILD)/tb_10b/dy_tb_10b dv/tb/tests_long.list $(TB_BUILD)/logs_10b $(TB_KNOWN); \
+	  status=$$?; $(call perf-summary,10b); exit $$status
 
 test-tb-selftest: $(addprefix tb-build-,$(VARIANTS))
 	$(TB_RUN) $(TB_BUILD)/tb_8b/dy_tb_8b dv/tb/tests_selftest.list $(TB_BUILD)/logs_8b $(TB_KNOWN)
