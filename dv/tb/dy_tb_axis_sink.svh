@@ -11,7 +11,7 @@ class dy_tb_axis_sink;
   dy_tb_scoreboard      scoreboard;
 
   // Behaviour
-  int unsigned          ready_percent                                                   = 100;
+  int unsigned          ready_percent                                                       = 100;
   longint unsigned      stall_from;
   longint unsigned      stall_until;
   int unsigned          stall_min;  // repeated stalls when stall_max is nonzero
@@ -24,8 +24,8 @@ class dy_tb_axis_sink;
   longint unsigned      cycle;
   longint unsigned      last_activity;
   bit                   ready_now;
-  dy_tb_packet          open                                                [NumTiles];
-  int                   last_tile                                                       = -1;
+  dy_tb_packet          open                                                    [NumTiles];
+  int                   last_tile                                                           = -1;
 
   // Statistics
   longint unsigned      beats;

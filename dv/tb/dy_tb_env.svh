@@ -343,12 +343,12 @@ class dy_tb_env;
   // Throughput window, from the first CTU row out to the last row's start
   bit                   perf_stop;
   int unsigned          perf_points;
-  longint unsigned      perf_cycle      [2];
-  longint unsigned      perf_job_cycles [2];
-  longint unsigned      perf_pred_busy  [2];
-  int unsigned          perf_ctus       [2];
-  bit                   perf_valid      [2];
-  string                perf_lines      [$];
+  longint unsigned      perf_cycle     [2];
+  longint unsigned      perf_job_cycles[2];
+  longint unsigned      perf_pred_busy [2];
+  int unsigned          perf_ctus      [2];
+  bit                   perf_valid     [2];
+  string                perf_lines     [$];
 
   function new(virtual dy_tb_ctrl_if ctrl, virtual dy_tb_apb_if apb_vif,
                virtual dy_tb_axi_if axi_vif, virtual dy_tb_axis_if syn_vif,
@@ -556,6 +556,12 @@ class dy_tb_env;
                   reach.examined[l]
                   ));
           end
+        end
+
+        // Parents that win without their threshold are where the running-sum
+        // stop can cut children off
+        if (reach.parent_wins[0] + reach.parent_wins[1] == 0) begin
+          error("reach: no 32x32 or 16x16 parent won without its threshold firing");
         end
       end
       "parents": begin
@@ -783,8 +789,9 @@ class dy_tb_env;
 
   task perf_window();
     if (job.ctu_rows() < 3) begin
-      error($sformatf("perf: %0d CTU rows leave no window between the first and the last row",
-                      job.ctu_rows()));
+      error($sformatf(
+            "perf: %0d CTU rows leave no window between the first and the last row", job.ctu_rows()
+            ));
       return;
     end
     while (!first_row_out()) begin
@@ -805,13 +812,13 @@ class dy_tb_env;
   // samples take the same APB path, so their difference must equal the
   // testbench's count exactly.
   task check_perf();
-    bit [31:0]       final_cycles;
-    bit              slverr;
-    longint unsigned window;
-    longint unsigned counted;
-    longint unsigned busy;
-    int unsigned     window_ctus;
-    real             percent;
+    bit              [31:0] final_cycles;
+    bit                     slverr;
+    longint unsigned        window;
+    longint unsigned        counted;
+    longint unsigned        busy;
+    int unsigned            window_ctus;
+    real                    percent;
     if (perf_points < 2) begin
       error($sformatf("perf: only %0d of the two window points were reached", perf_points));
       return;
@@ -838,8 +845,10 @@ class dy_tb_env;
 
     apb.transfer(1'b0, apb.RegJobCycles, '0, final_cycles, slverr);
     if (slverr || final_cycles == 0) begin
-      error($sformatf("perf: JOB_CYCLES (0x020) reads %0d with PSLVERR %0d after the job",
-                      final_cycles, slverr));
+      error(
+          $sformatf(
+          "perf: JOB_CYCLES (0x020) reads %0d with PSLVERR %0d after the job", final_cycles, slverr
+          ));
     end else if (final_cycles + 16 < job_cycles || final_cycles > job_cycles + 16) begin
       error($sformatf(
             "perf: JOB_CYCLES reads %0d after the job, the testbench counted %0d from START to the done interrupt",
@@ -852,8 +861,8 @@ class dy_tb_env;
     counted = perf_job_cycles[1] - perf_job_cycles[0];
     busy    = perf_pred_busy[1] - perf_pred_busy[0];
     if (counted != window) begin
-      error($sformatf("perf: JOB_CYCLES advanced %0d cycles over a window of %0d", counted,
-                      window));
+      error($sformatf("perf: JOB_CYCLES advanced %0d cycles over a window of %0d", counted, window
+            ));
     end
     if (busy > counted) begin
       error($sformatf("perf: PRED_BUSY advanced %0d cycles over a window of %0d", busy, counted));

@@ -147,24 +147,26 @@ class dy_tb_picture;
   function int unsigned fine_sample(int p, int unsigned x, int unsigned y, int unsigned seed);
     int unsigned shift;
     shift = p == 0 ? 2 : 1;
-    return scale(30 + int'(cell_hash(x >> shift, y >> shift, seed + p) % 200) +
-                 $urandom_range(8) - 4);
+    return scale(
+        30 + int'(cell_hash(x >> shift, y >> shift, seed + p) % 200) + $urandom_range(8) - 4
+    );
   endfunction
 
   // Straight edges, one direction per 64x32 luma strip: 45 degrees in
   // either sense or a steeper negative angle, so that every direction meets
   // tile and picture edges somewhere
-  function int unsigned diagonal_sample(int p, int unsigned x, int unsigned y,
-                                        int unsigned seed);
+  function int unsigned diagonal_sample(int p, int unsigned x, int unsigned y, int unsigned seed);
     int unsigned sx;
     int unsigned sy;
     int unsigned slope;
     int position;
     sx = p == 0 ? x : 2 * x;
     sy = p == 0 ? y : 2 * y;
-    case (cell_hash(sx >> 6, sy >> 5, seed) % 3)
-      0:       position = int'(sx + sy);
-      1:       position = int'(sx) - int'(sy) + 4096;
+    case (cell_hash(
+        sx >> 6, sy >> 5, seed
+    ) % 3)
+      0: position = int'(sx + sy);
+      1: position = int'(sx) - int'(sy) + 4096;
       default: begin
         slope = 1 + cell_hash(sx >> 5, sy >> 5, seed) % 3;
         position = int'(sx) - int'(slope * sy) + 4096 * 4;

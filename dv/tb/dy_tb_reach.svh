@@ -12,9 +12,9 @@ class dy_tb_reach;
   dy_tb_job    job;
 
   // By level: 0 for 32x32, 1 for 16x16, 2 for 8x8
-  int unsigned examined       [3];
-  int unsigned fired          [3];
-  int unsigned parent_wins    [3];
+  int unsigned examined             [ 3];
+  int unsigned fired                [ 3];
+  int unsigned parent_wins          [ 3];
 
   // 4x4 PUs 1 and 3 of NxN CUs, whose bottom-left samples are not yet coded
   int unsigned nxn_cus;
@@ -23,9 +23,9 @@ class dy_tb_reach;
 
   // PUs on a tile or picture edge: mode 2, mode 34, modes 11 to 25
   int unsigned edge_pus;
-  int unsigned edge_modes     [3];
-  int unsigned edge_mode_sides[3][4];
-  int unsigned mode_count     [35];
+  int unsigned edge_modes           [ 3];
+  int unsigned edge_mode_sides      [ 3] [4];
+  int unsigned mode_count           [35];
 
   function new(dy_tb_job job);
     this.job = job;
@@ -103,11 +103,11 @@ class dy_tb_reach;
     int unsigned y;
     int unsigned right;
     int unsigned kind;
-    bit          side [4];
-    size    = cu.nxn ? 4 : cu.size;
-    x       = cu.x + (cu.nxn ? 4 * (k % 2) : 0);
-    y       = cu.y + (cu.nxn ? 4 * (k / 2) : 0);
-    right   = 64 * job.col_bound(tile + 1);
+    bit          side  [4];
+    size  = cu.nxn ? 4 : cu.size;
+    x     = cu.x + (cu.nxn ? 4 * (k % 2) : 0);
+    y     = cu.y + (cu.nxn ? 4 * (k / 2) : 0);
+    right = 64 * job.col_bound(tile + 1);
     if (right > job.width) right = job.width;
     side[0] = x == 64 * job.col_bound(tile);
     side[1] = x + size == right;

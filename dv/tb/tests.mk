@@ -40,10 +40,11 @@ for log in $(TB_BUILD)/logs_$(1)/perf_*.log; do \
 done > $(TB_BUILD)/perf_summary_$(1).txt; cat $(TB_BUILD)/perf_summary_$(1).txt
 endef
 
+# The throughput runs take several minutes each on a loaded machine
 test-tb-long: $(addprefix tb-build-,$(VARIANTS))
-	$(TB_RUN) $(TB_BUILD)/tb_8b/dy_tb_8b dv/tb/tests_long.list $(TB_BUILD)/logs_8b $(TB_KNOWN); \
+	TEST_TIMEOUT=1800 $(TB_RUN) $(TB_BUILD)/tb_8b/dy_tb_8b dv/tb/tests_long.list $(TB_BUILD)/logs_8b $(TB_KNOWN); \
 	  status=$$?; $(call perf-summary,8b); exit $$status
-	$(TB_RUN) $(TB_BUILD)/tb_10b/dy_tb_10b dv/tb/tests_long.list $(TB_BUILD)/logs_10b $(TB_KNOWN); \
+	TEST_TIMEOUT=1800 $(TB_RUN) $(TB_BUILD)/tb_10b/dy_tb_10b dv/tb/tests_long.list $(TB_BUILD)/logs_10b $(TB_KNOWN); \
 	  status=$$?; $(call perf-summary,10b); exit $$status
 
 test-tb-selftest: $(addprefix tb-build-,$(VARIANTS))
