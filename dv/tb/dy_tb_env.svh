@@ -362,6 +362,9 @@ class dy_tb_env;
     rec       = new(rec_vif, StreamRecon, null);
     model     = new(TbCfg);
     if (!$value$plusargs("CASES=%s", cases_dir)) cases_dir = "dv/tests/cases";
+
+    // A run with +MODEL_ONLY stops after the reach counts, to tune a test's
+    // content, and never reports PASSED
     model_only = $test$plusargs("MODEL_ONLY");
   endfunction
 
