@@ -116,10 +116,10 @@ reset_midway       reset under traffic with the AXI slave and sinks running, an
                    next tag
 reset_twice        two resets under traffic before the final job
 dr*                design-review cases of section 3
-nxn_bottom_left    4×4 cells of random level at QP 12, four tiles, so NxN CUs
-                   are chosen and their PUs 1 and 3 predict from substituted
-                   bottom-left samples (fails with fewer than 16 NxN CUs or no
-                   such PU in planar or modes 2 to 9)
+nxn_bottom_left    4×4 cells of random level and ramp at QP 12, four tiles, so
+                   NxN CUs are chosen and their PUs 1 and 3 predict from
+                   substituted bottom-left samples (fails with fewer than 16
+                   NxN CUs or no such PU in planar or modes 2 to 9)
 edge_modes         straight edges at 45° in both senses and steeper negative
                    angles across tile and picture edges, four tiles (fails
                    unless PUs on those edges choose mode 2 and modes 11 to 25)

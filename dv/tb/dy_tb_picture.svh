@@ -143,13 +143,13 @@ class dy_tb_picture;
     return scale(100 + 25 * p + int'((x >> 5) % 2) * 3);
   endfunction
 
-  // A level per 4x4 luma cell with light noise, so 4x4 PUs win
+  // A level and a ramp across or down each 4x4 luma cell, so 4x4 PUs win
   function int unsigned fine_sample(int p, int unsigned x, int unsigned y, int unsigned seed);
     int unsigned shift;
+    int unsigned hash;
     shift = p == 0 ? 2 : 1;
-    return scale(
-        30 + int'(cell_hash(x >> shift, y >> shift, seed + p) % 200) + $urandom_range(8) - 4
-    );
+    hash  = cell_hash(x >> shift, y >> shift, seed + p);
+    return scale(40 + int'(hash % 120) + 24 * int'((hash >> 8) % 2 ? x % 4 : y % 4));
   endfunction
 
   // Straight edges, one direction per 64x32 luma strip: 45 degrees in
