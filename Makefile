@@ -9,7 +9,7 @@ SLANG     ?= slang
 YOSYS     ?= yosys
 PYTHON    ?= python3
 
-.PHONY: all lint elab test clean
+.PHONY: all lint elab test formal clean
 all: lint elab test
 
 # -----------------------------------------------------------------------------
@@ -33,6 +33,16 @@ elab: $(addprefix elab-,$(VARIANTS))
 elab-%:
 	mkdir -p $(BUILD)/elab
 	VARIANT=$* $(YOSYS) -q -l $(BUILD)/elab/elab_$*.log -c syn/elab.tcl
+
+# -----------------------------------------------------------------------------
+# Proofs in SymbiYosys
+# -----------------------------------------------------------------------------
+
+SBY ?= sby
+
+formal:
+	mkdir -p $(BUILD)/formal
+	$(SBY) -f -d $(BUILD)/formal/dy_sched dv/formal/dy_sched.sby
 
 # -----------------------------------------------------------------------------
 # Tests

@@ -2,7 +2,8 @@
 # =============================================================================
 # run_tests.sh : run a test list on a built testbench
 # =============================================================================
-# Usage: run_tests.sh BINARY LIST LOG_DIR [KNOWN_ISSUES]
+# Usage: run_tests.sh BINARY LIST LOG_DIR [KNOWN_ISSUES], TEST_JOBS runs
+# that many tests at a time
 # A list line is "test seed" or "test seed xfail:TEXT". An xfail test must
 # exit non-zero and print TEXT. KNOWN_ISSUES lines are
 # "binary-name test signature reason", test "*" for every test of that
@@ -29,16 +30,17 @@ known_failure() {
 }
 
 mkdir -p "$log_dir"
-passed=0
-failed=0
-known_failed=0
+results=$(mktemp -d)
+trap 'rm -rf "$results"' EXIT
 
-while read -r test seed expect; do
-  [[ -z "$test" || "$test" == \#* ]] && continue
-  log="$log_dir/${test}_${seed}.log"
+# Runs one test and leaves its verdict line in the results folder
+run_one() {
+  local index=$1 test=$2 seed=$3 expect=$4
+  local log="$log_dir/${test}_${seed}.log" start=$SECONDS status result took
   timeout "$limit" "$binary" "+TEST=$test" "+SEED=$seed" "+verilator+seed+$seed" \
     "+verilator+rand+reset+2" > "$log" 2>&1
   status=$?
+  took="$((SECONDS - start)) s"
   if [[ "$expect" == xfail:* ]]; then
     if [[ $status -ne 0 ]] && grep -qF "${expect#xfail:}" "$log"; then
       result=pass
@@ -53,16 +55,46 @@ while read -r test seed expect; do
   [[ $status -eq 124 ]] && echo "$name $test seed $seed: wall-clock limit of ${limit}s" >> "$log"
 
   if [[ $result == pass ]]; then
-    passed=$((passed + 1))
-    echo "PASS  $name $test $seed"
+    echo "PASS  $name $test $seed $took"
   elif [[ -n "$known" ]] && known_failure "$test" "$log"; then
-    known_failed=$((known_failed + 1))
-    echo "KNOWN $name $test $seed ($log)"
+    echo "KNOWN $name $test $seed $took ($log)"
   else
-    failed=$((failed + 1))
-    echo "FAIL  $name $test $seed ($log)"
+    echo "FAIL  $name $test $seed $took ($log)"
+  fi > "$results/$index"
+}
+
+# TEST_JOBS tests run at a time, and verdicts are printed in list order
+jobs=${TEST_JOBS:-1}
+index=0
+running=0
+while read -r test seed expect; do
+  [[ -z "$test" || "$test" == \#* ]] && continue
+  index=$((index + 1))
+  run_one "$index" "$test" "$seed" "$expect" < /dev/null &
+  running=$((running + 1))
+  if [[ $running -ge $jobs ]]; then
+    wait -n
+    running=$((running - 1))
   fi
 done < "$list"
+wait
+
+passed=0
+failed=0
+known_failed=0
+for ((i = 1; i <= index; i++)); do
+  if [[ ! -s "$results/$i" ]]; then
+    echo "FAIL  $name test $i of $list left no verdict"
+    failed=$((failed + 1))
+    continue
+  fi
+  cat "$results/$i"
+  case "$(cut -c1-5 "$results/$i")" in
+    "PASS ") passed=$((passed + 1)) ;;
+    "KNOWN") known_failed=$((known_failed + 1)) ;;
+    *) failed=$((failed + 1)) ;;
+  esac
+done
 
 echo "$name: $known_failed known issues"
 echo "$passed passed, $((failed + known_failed)) failed"

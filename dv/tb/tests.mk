@@ -3,7 +3,8 @@
 # =============================================================================
 
 TB_BUILD       := $(BUILD)/tb
-TB_FLAGS       := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 4
+TB_JOBS        ?= 4
+TB_FLAGS        = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(TB_JOBS)
 TB_RUN         := bash dv/scripts/run_tests.sh
 TB_KNOWN       := dv/tb/known_issues.list
 TB_MODEL       := +incdir+dv/model dv/model/dy_model_pkg.sv
@@ -26,17 +27,19 @@ tb-build-%:
 	$(VERILATOR) $(TB_FLAGS) $(TB_DEFINE_$*) --top-module dy_tb_top \
 	  -f rtl/dy_imd_$*.f -f dv/tb/tb.f -Mdir $(TB_BUILD)/tb_$* -o dy_tb_$*
 
-test-tb: $(addprefix tb-build-,$(VARIANTS))
-	$(TB_RUN) $(TB_BUILD)/tb_8b/dy_tb_8b dv/tb/tests.list $(TB_BUILD)/logs_8b $(TB_KNOWN)
-	$(TB_RUN) $(TB_BUILD)/tb_10b/dy_tb_10b dv/tb/tests.list $(TB_BUILD)/logs_10b $(TB_KNOWN)
+test-tb: $(addprefix test-tb-,$(VARIANTS))
+
+test-tb-%: tb-build-%
+	$(TB_RUN) $(TB_BUILD)/tb_$*/dy_tb_$* dv/tb/tests.list $(TB_BUILD)/logs_$* $(TB_KNOWN)
 
 test-tb-long: $(addprefix tb-build-,$(VARIANTS))
 	$(TB_RUN) $(TB_BUILD)/tb_8b/dy_tb_8b dv/tb/tests_long.list $(TB_BUILD)/logs_8b $(TB_KNOWN)
 	$(TB_RUN) $(TB_BUILD)/tb_10b/dy_tb_10b dv/tb/tests_long.list $(TB_BUILD)/logs_10b $(TB_KNOWN)
 
-test-tb-selftest: $(addprefix tb-build-,$(VARIANTS))
-	$(TB_RUN) $(TB_BUILD)/tb_8b/dy_tb_8b dv/tb/tests_selftest.list $(TB_BUILD)/logs_8b $(TB_KNOWN)
-	$(TB_RUN) $(TB_BUILD)/tb_10b/dy_tb_10b dv/tb/tests_selftest.list $(TB_BUILD)/logs_10b $(TB_KNOWN)
+test-tb-selftest: $(addprefix test-selftest-,$(VARIANTS))
+
+test-selftest-%: tb-build-%
+	$(TB_RUN) $(TB_BUILD)/tb_$*/dy_tb_$* dv/tb/tests_selftest.list $(TB_BUILD)/logs_selftest_$* $(TB_KNOWN)
 
 # -----------------------------------------------------------------------------
 # Unit testbenches
@@ -52,11 +55,13 @@ unit-build-rdo-%:
 	$(VERILATOR) $(TB_FLAGS) $(TB_DEFINE_$*) --top-module dy_unit_rdo_tb $(UNIT_RDO_SRC) \
 	  $(TB_MODEL) dv/unit/rdo/dy_unit_rdo_tb.sv -Mdir $(TB_BUILD)/unit_rdo_$* -o dy_unit_rdo_$*
 
-test-unit: test-dct $(addprefix unit-build-pred-,$(VARIANTS)) $(addprefix unit-build-rdo-,$(VARIANTS))
-	$(TB_RUN) $(TB_BUILD)/unit_pred_8b/dy_unit_pred_8b dv/unit/pred/tests.list $(TB_BUILD)/logs_unit_8b $(TB_KNOWN)
-	$(TB_RUN) $(TB_BUILD)/unit_pred_10b/dy_unit_pred_10b dv/unit/pred/tests.list $(TB_BUILD)/logs_unit_10b $(TB_KNOWN)
-	$(TB_RUN) $(TB_BUILD)/unit_rdo_8b/dy_unit_rdo_8b dv/unit/rdo/tests.list $(TB_BUILD)/logs_unit_8b $(TB_KNOWN)
-	$(TB_RUN) $(TB_BUILD)/unit_rdo_10b/dy_unit_rdo_10b dv/unit/rdo/tests.list $(TB_BUILD)/logs_unit_10b $(TB_KNOWN)
+test-unit: test-dct $(addprefix test-unit-pred-,$(VARIANTS)) $(addprefix test-unit-rdo-,$(VARIANTS))
+
+test-unit-pred-%: unit-build-pred-%
+	$(TB_RUN) $(TB_BUILD)/unit_pred_$*/dy_unit_pred_$* dv/unit/pred/tests.list $(TB_BUILD)/logs_unit_pred_$* $(TB_KNOWN)
+
+test-unit-rdo-%: unit-build-rdo-%
+	$(TB_RUN) $(TB_BUILD)/unit_rdo_$*/dy_unit_rdo_$* dv/unit/rdo/tests.list $(TB_BUILD)/logs_unit_rdo_$* $(TB_KNOWN)
 
 test-dct:
 	$(PYTHON) dv/unit/rdo/dct_bound.py
