@@ -2,14 +2,17 @@
 # config.mk : OpenROAD flow configuration of the intra engine
 # =============================================================================
 
-# DY_ROOT is the repository root and DY_VARIANT the build (8b or 10b)
+# DY_ROOT is the repository root and DY_VARIANT the build (8b or 10b). DY_UNIT
+# names one unit module to synthesize alone under the 10-bit configuration,
+# and is empty for the whole design.
 DY_VARIANT ?= 10b
+DY_UNIT    ?=
 DY_SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 DY_ROOT    ?= $(abspath $(DY_SYN_DIR)/..)
 
 export PLATFORM           = asap7
-export DESIGN_NAME        = dy_imd_$(DY_VARIANT)
-export DESIGN_NICKNAME    = dy_imd_$(DY_VARIANT)
+export DESIGN_NAME        = $(if $(DY_UNIT),$(DY_UNIT),dy_imd_$(DY_VARIANT))
+export DESIGN_NICKNAME    = $(DESIGN_NAME)
 
 export VERILOG_FILES      = $(addprefix $(DY_ROOT)/,$(shell cat $(DY_ROOT)/rtl/dy_imd_$(DY_VARIANT).f))
 export SDC_FILE           = $(DY_SYN_DIR)/constraint.sdc

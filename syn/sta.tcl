@@ -35,22 +35,26 @@ set sta_recovery_removal_checks_enabled 0
 # Unit path groups
 # =============================================================================
 
-# Endpoints are grouped by the unit instance under u_top
+# Endpoints are grouped by the instances under STA_SCOPE, which is u_top. for
+# the whole design and empty for a unit synthesized alone
+set scope [expr {[info exists ::env(STA_SCOPE)] ? $::env(STA_SCOPE) : ""}]
 set units {}
 foreach cell [get_cells *] {
-  if {[regexp {^u_top\.(u_[a-z0-9_]+)\.} [get_full_name $cell] -> unit]} {
+  set name [get_full_name $cell]
+  if {[string first $scope $name] == 0 &&
+      [regexp {^(u_[A-Za-z0-9_]+)\.} [string range $name [string length $scope] end] -> unit]} {
     if {[lsearch -exact $units $unit] < 0} {
       lappend units $unit
     }
   }
 }
 set units [lsort $units]
-if {[llength $units] == 0} {
-  puts stderr "sta.tcl: no unit instance found under u_top"
+if {$scope ne "" && [llength $units] == 0} {
+  puts stderr "sta.tcl: no unit instance found under $scope"
   exit 1
 }
 foreach unit $units {
-  group_path -name $unit -to [get_cells "u_top.${unit}.*"]
+  group_path -name $unit -to [get_cells "${scope}${unit}.*"]
 }
 group_path -name ports -to [all_outputs]
 

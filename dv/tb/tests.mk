@@ -4,7 +4,9 @@
 
 TB_BUILD       := $(BUILD)/tb
 TB_JOBS        ?= 4
-TB_FLAGS        = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(TB_JOBS)
+TB_OPT         ?=
+TB_FLAGS        = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(TB_JOBS) \
+                  $(if $(TB_OPT),$(foreach opt,FAST SLOW GLOBAL,-MAKEFLAGS OPT_$(opt)=$(TB_OPT)))
 TB_RUN         := bash dv/scripts/run_tests.sh
 TB_KNOWN       := dv/tb/known_issues.list
 TB_MODEL       := +incdir+dv/model dv/model/dy_model_pkg.sv
