@@ -36,7 +36,7 @@ for id in "${ids[@]}"; do
     { print }' "$work/gate/$file" > "$work/mutant.sv" && mv "$work/mutant.sv" "$work/gate/$file"
 
   sed -e "s#@GOLD@#$PWD#g" -e "s#@GATE@#$PWD/$work/gate#g" "dv/mutants/equiv/$id.eqy" > "$work/$id.eqy"
-  if (cd "$work" && timeout "${EQUIV_TIMEOUT:-3600}" eqy -f "$id.eqy" > eqy.log 2>&1) &&
+  if (cd "$work" && timeout "${EQUIV_TIMEOUT:-3600}" eqy -j "${EQUIV_JOBS:-1}" -f "$id.eqy" > eqy.log 2>&1) &&
     grep -q "Successfully proved designs equivalent" "$work/eqy.log"; then
     echo "$id proved equivalent ($work/eqy.log)"
   else

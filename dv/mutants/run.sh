@@ -13,13 +13,15 @@
 # wall-clock time-out is no kill. Survivors named in survivors.list with a
 # reason are reported and do not fail the run. MUTANT_SEARCH=FILE runs the
 # "bench test seed" lines of FILE instead, to find the test of a new row.
+# MUTANT_CHECK=1 only finds each row's line, to list the rows that are gone.
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 
 table=dv/mutants/mutants.tsv
 waived=dv/mutants/survivors.list
 units=" $* "
-results=build/mutants/results
+root=build/mutants${MUTANT_CHECK:+_check}
+results=$root/results
 cores=$(nproc)
 
 # Two compile threads per mutant, so a 2-core machine runs one at a time.
@@ -37,7 +39,7 @@ if command -v ccache > /dev/null 2>&1; then
   export CCACHE_BASEDIR=$PWD
   export CCACHE_NOHASHDIR=1
 fi
-rm -rf build/mutants
+rm -rf "$root"
 mkdir -p "$results"
 
 # Build target and binary of a bench name
@@ -54,7 +56,7 @@ bench_build() {
 
 run_one() {
   local id=$1 unit=$2 file=$3 line=$4 old=$5 new=$6 tests=$7
-  local work=build/mutants/$id
+  local work=$root/$id
   local start=$SECONDS
   mkdir -p "$work"
   git ls-files -z | xargs -0 cp --parents -t "$work"
@@ -72,6 +74,11 @@ run_one() {
     END { print best }' "$work/$file")
   if [[ -z "$found" ]]; then
     echo "$id gone (old text no longer in $file)" > "$results/$id"
+    return
+  fi
+
+  if [[ -n "${MUTANT_CHECK:-}" ]]; then
+    echo "$id present at $file:$found" > "$results/$id"
     return
   fi
 
@@ -169,16 +176,19 @@ for result in $(ls "$results" | sort -V); do
         echo "$id survived ($detail), listed: $(grep "^$id[[:space:]]" "$waived" | cut -f2-)"
       else
         survived=$((survived + 1))
-        echo "$id SURVIVED ($detail, build/mutants/$id/test.log)"
+        echo "$id SURVIVED ($detail, $root/$id/test.log)"
       fi
       ;;
     gone)
       gone=$((gone + 1))
       echo "$id GONE $detail, the row must be replaced by a new draw"
       ;;
+    present)
+      echo "$id present ($detail)"
+      ;;
     *)
       broken=$((broken + 1))
-      echo "$id ${outcome^^} $detail (build/mutants/$id)"
+      echo "$id ${outcome^^} $detail ($root/$id)"
       ;;
   esac
 done
