@@ -3,7 +3,10 @@
 # =============================================================================
 
 TB_BUILD       := $(BUILD)/tb
-TB_FLAGS       := --binary --timing --assert --coverage-user -Wno-fatal -Wno-lint -Wno-style -j 4
+TB_JOBS        ?= 4
+TB_OPT         ?=
+TB_FLAGS        = --binary --timing --assert --coverage-user -Wno-fatal -Wno-lint -Wno-style \
+                  -j $(TB_JOBS) $(if $(TB_OPT),$(foreach opt,FAST SLOW GLOBAL,-MAKEFLAGS OPT_$(opt)=$(TB_OPT)))
 TB_RUN         := bash dv/scripts/run_tests.sh
 TB_KNOWN       := dv/tb/known_issues.list
 TB_MODEL       := +incdir+dv/model dv/model/dy_model_pkg.sv
@@ -16,8 +19,7 @@ UNIT_PRUNE_SRC := rtl/pkg/dy_pkg.sv $(wildcard rtl/pruner/*_pkg.sv) -y rtl/prune
 
 # The build targets are pattern rules, which make skips for phony targets, so
 # only the test targets are declared phony
-.PHONY: test-tb test-tb-long test-tb-selftest test-tb-cov test-rdcost test-unit test-unit-pruner \
-  test-dct
+.PHONY: test-tb test-tb-long test-tb-selftest test-tb-cov test-rdcost test-unit test-dct
 
 # -----------------------------------------------------------------------------
 # Top-level testbench, one model per variant, tests chosen by plusargs
@@ -28,9 +30,10 @@ tb-build-%:
 	$(VERILATOR) $(TB_FLAGS) $(TB_DEFINE_$*) --top-module dy_tb_top \
 	  -f rtl/dy_imd_$*.f -f dv/tb/tb.f -Mdir $(TB_BUILD)/tb_$* -o dy_tb_$*
 
-test-tb: $(addprefix tb-build-,$(VARIANTS))
-	$(TB_RUN) $(TB_BUILD)/tb_8b/dy_tb_8b dv/tb/tests.list $(TB_BUILD)/logs_8b $(TB_KNOWN)
-	$(TB_RUN) $(TB_BUILD)/tb_10b/dy_tb_10b dv/tb/tests.list $(TB_BUILD)/logs_10b $(TB_KNOWN)
+test-tb: $(addprefix test-tb-,$(VARIANTS))
+
+test-tb-%: tb-build-%
+	$(TB_RUN) $(TB_BUILD)/tb_$*/dy_tb_$* dv/tb/tests.list $(TB_BUILD)/logs_$* $(TB_KNOWN)
 
 # Throughput lines of the perf tests, with the PERF lines of the design's
 # monitor where it prints them
@@ -49,9 +52,10 @@ test-tb-long: $(addprefix tb-build-,$(VARIANTS))
 	TEST_TIMEOUT=1800 $(TB_RUN) $(TB_BUILD)/tb_10b/dy_tb_10b dv/tb/tests_long.list $(TB_BUILD)/logs_10b $(TB_KNOWN); \
 	  status=$$?; $(call perf-summary,10b); exit $$status
 
-test-tb-selftest: $(addprefix tb-build-,$(VARIANTS))
-	$(TB_RUN) $(TB_BUILD)/tb_8b/dy_tb_8b dv/tb/tests_selftest.list $(TB_BUILD)/logs_8b $(TB_KNOWN)
-	$(TB_RUN) $(TB_BUILD)/tb_10b/dy_tb_10b dv/tb/tests_selftest.list $(TB_BUILD)/logs_10b $(TB_KNOWN)
+test-tb-selftest: $(addprefix test-selftest-,$(VARIANTS))
+
+test-selftest-%: tb-build-%
+	$(TB_RUN) $(TB_BUILD)/tb_$*/dy_tb_$* dv/tb/tests_selftest.list $(TB_BUILD)/logs_selftest_$* $(TB_KNOWN)
 
 # Covergroup bins over the default list, read from the merged coverage files
 test-tb-cov: test-tb
@@ -94,16 +98,16 @@ unit-build-pruner-%:
 	  $(TB_MODEL) dv/unit/pruner/dy_unit_pruner_tb.sv -Mdir $(TB_BUILD)/unit_pruner_$* \
 	  -o dy_unit_pruner_$*
 
-# Joins test-unit once the pruner is part of the design
-test-unit-pruner: $(addprefix unit-build-pruner-,$(VARIANTS))
-	$(TB_RUN) $(TB_BUILD)/unit_pruner_8b/dy_unit_pruner_8b dv/unit/pruner/tests.list $(TB_BUILD)/logs_unit_8b $(TB_KNOWN)
-	$(TB_RUN) $(TB_BUILD)/unit_pruner_10b/dy_unit_pruner_10b dv/unit/pruner/tests.list $(TB_BUILD)/logs_unit_10b $(TB_KNOWN)
+test-unit: test-dct $(foreach unit,pred rdo pruner,$(addprefix test-unit-$(unit)-,$(VARIANTS)))
 
-test-unit: test-dct $(addprefix unit-build-pred-,$(VARIANTS)) $(addprefix unit-build-rdo-,$(VARIANTS))
-	$(TB_RUN) $(TB_BUILD)/unit_pred_8b/dy_unit_pred_8b dv/unit/pred/tests.list $(TB_BUILD)/logs_unit_8b $(TB_KNOWN)
-	$(TB_RUN) $(TB_BUILD)/unit_pred_10b/dy_unit_pred_10b dv/unit/pred/tests.list $(TB_BUILD)/logs_unit_10b $(TB_KNOWN)
-	$(TB_RUN) $(TB_BUILD)/unit_rdo_8b/dy_unit_rdo_8b dv/unit/rdo/tests.list $(TB_BUILD)/logs_unit_8b $(TB_KNOWN)
-	$(TB_RUN) $(TB_BUILD)/unit_rdo_10b/dy_unit_rdo_10b dv/unit/rdo/tests.list $(TB_BUILD)/logs_unit_10b $(TB_KNOWN)
+test-unit-pred-%: unit-build-pred-%
+	$(TB_RUN) $(TB_BUILD)/unit_pred_$*/dy_unit_pred_$* dv/unit/pred/tests.list $(TB_BUILD)/logs_unit_pred_$* $(TB_KNOWN)
+
+test-unit-rdo-%: unit-build-rdo-%
+	$(TB_RUN) $(TB_BUILD)/unit_rdo_$*/dy_unit_rdo_$* dv/unit/rdo/tests.list $(TB_BUILD)/logs_unit_rdo_$* $(TB_KNOWN)
+
+test-unit-pruner-%: unit-build-pruner-%
+	$(TB_RUN) $(TB_BUILD)/unit_pruner_$*/dy_unit_pruner_$* dv/unit/pruner/tests.list $(TB_BUILD)/logs_unit_pruner_$* $(TB_KNOWN)
 
 test-dct:
 	$(PYTHON) dv/unit/rdo/dct_bound.py
