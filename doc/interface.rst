@@ -74,8 +74,12 @@ Address     Name              Access  Fields
 0x00C       STATUS            RO      [0] BUSY
 0x010       IRQ_ENABLE        RW      [0] DONE, [1] ERROR
 0x014       IRQ_STATUS        W1C     [0] DONE, [1] ERROR
+0x018       ERROR_STATUS      W1C     [0] DESCRIPTOR, [1] START_BUSY,
+                                      [2] AXI_RESPONSE
+0x01C       ERROR_ADDR_LO     RO      [31:0] first failing burst address
 0x020       JOB_CYCLES        RO      [31:0] cycles with BUSY high
 0x024       PRED_BUSY         RO      [31:0] predictor-busy cycles
+0x028       ERROR_ADDR_HI     RO      [7:0] first failing burst address [39:32]
 0x040       LUMA_BASE_LO      RW      [31:0] luma plane base
 0x044       LUMA_BASE_HI      RW      [7:0] luma plane base [39:32]
 0x048       CB_BASE_LO        RW      [31:0]
@@ -132,7 +136,24 @@ delta-QP map holds one signed byte per CTU in picture raster order at
 ``QPMAP_BASE + ctu_y × PicWidthInCtbs + ctu_x``. Bases and strides must be
 multiples of 16, and strides at least the row size in bytes.
 
-3.4 Cycle counters
+3.4 Errors
+----------
+
+ERROR_STATUS records why an error was reported. DESCRIPTOR is set when a
+START write finds the descriptor invalid (section 9 of the specification),
+and the job does not start. START_BUSY is set when START is written while
+BUSY is high, and the write is otherwise ignored. AXI_RESPONSE is set when a
+read beat of the current job arrives with RRESP equal to SLVERR or DECERR,
+and the job goes on with the data as returned. DESCRIPTOR and AXI_RESPONSE
+also set IRQ_STATUS.ERROR, while START_BUSY does not. The bits are cleared by
+writing one to them and by a START write that starts a job.
+
+ERROR_ADDR_HI and ERROR_ADDR_LO hold ARADDR of the burst whose read data
+carried the first SLVERR or DECERR response since the job started. They read
+zero until such a response arrives, are cleared by a START write that starts
+a job, and hold their value after the job is done.
+
+3.5 Cycle counters
 ------------------
 
 JOB_CYCLES and PRED_BUSY measure the load of the predictor. Both are cleared
@@ -302,7 +323,7 @@ The table below gives the outcome wherever two requests meet on one resource.
 Case                                        Outcome
 ==========================================  =====================================
 APB configuration write while BUSY          no effect, PSLVERR
-START written while BUSY                    ignored
+START written while BUSY                    ignored, ERROR_STATUS.START_BUSY set
 AXI read data of another RID                dropped, RREADY stays high
 Records of different tiles on one stream    interleaved at region boundaries only,
                                             order between tiles is free
