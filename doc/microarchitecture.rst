@@ -78,8 +78,10 @@ pass done (dy_pass_t)         predictor        scheduler,         push
 rmd (dy_rmd_rsp_t)            predictor        quadtree           push
 pred wr (dy_pred_wr_t)        predictor        RDO                push
 rdo req (dy_rdo_req_t)        quadtree         RDO                valid/ready
-rdo data (dy_rdo_data_t)      RDO              quadtree           push, before rsp
-rdo rsp (dy_rdo_rsp_t)        RDO              quadtree           push
+rdo data (dy_rdo_data_t)      RDO, one port    quadtree           push, before rsp
+                              per lane
+rdo rsp (dy_rdo_rsp_t)        RDO, one port    quadtree           push
+                              per lane
 region (dy_region_info_t)     quadtree         packer             valid/ready
 region rd (dy_region_rd_t)    packer           quadtree           fixed latency 1
 region free                   packer           quadtree           pulse, tile and
@@ -94,8 +96,11 @@ The RDO prediction slot of a luma 16×16 or 32×32 candidate is below R, so the
 8-bit variant has one slot per tile and level, and a chroma slot is 0 (DM) or
 1 (planar).
 
-On rdo data, a TU's recon beats come before its coefficient beats, each in beat
-order, and beats of TUs from the two lanes can interleave.
+Each RDO lane has its own rdo data and rdo rsp port (index 0 for the small-TU
+lane, 1 for the large-TU lane). A data beat carries recon beat ``b`` of a TU
+(16 samples in raster order) together with coefficient beat ``b`` (16 levels
+in scan order). Beats of one TU leave in beat order on consecutive cycles, and
+the response of a TU follows its last beat on the same port.
 
 2.3 Ordering rules of the neighbor manager
 ------------------------------------------
@@ -136,7 +141,43 @@ Chroma runs per final CU after its region is decided: two chroma passes per
 candidate (Cb and Cr), then two RDO requests, then the decision and the chroma
 commit.
 
-4 Storage
+4 RDO Datapath
+==============
+
+The RDO datapath has two in-order lanes. The small-TU lane takes luma 4×4
+and 8×8 and chroma 4×4 TUs, and the large-TU lane takes every larger TU.
+Requests share one port and are steered by size. Each lane ends in the
+inverse row transform, which issues one beat per cycle. Every beat
+reads its recon strip and the coefficient block of the same number together,
+so a lane delivers 16 recon samples and 16 levels per cycle. The lanes have
+separate result ports, and the quadtree accepts every beat, so neither lane
+ever waits on the other's results.
+
+A smaller TU that follows a larger one in the same lane waits until the
+inverse row transform has drained the previous strip. The wait is the
+difference of the two sizes in 4-sample blocks (twice that in the column
+stage).
+
+The quadtree writes both lanes' beats of a tile in the same cycle. Its held
+sets are split into three groups of RAMs, listed in the following table, so
+that each group has one writer per cycle.
+
+==================  ===============================  ==========================
+Group               Held sets                        Written by
+==================  ===============================  ==========================
+small               luma 4×4 and 8×8                 small-TU lane
+large               luma 16×16 and 32×32             large-TU lane
+chroma              Cb and Cr, both candidates       the lane of the CU's size
+==================  ===============================  ==========================
+
+The chroma group is written by one lane at a time, because a tile decides
+chroma one CU at a time and every chroma TU of a CU has the same size.
+
+The lone 4×4 latency of the RDO datapath, measured by the RDO unit test
+``dr10`` (``make test-unit``), is 52 cycles from request to the last data
+beat and 56 cycles to the response.
+
+5 Storage
 =========
 
 Arrays over 4,096 bits sit behind ``dy_ram_sp`` (single port) or

@@ -217,6 +217,14 @@ slot for all tiles and planes.
 of another tile. The 4×4 behind the 32×32 must return within 8 cycles of its
 latency alone.
 
+``full_rate`` writes the predictions of 32 luma 8×8 TUs and two luma 32×32
+TUs ahead and then sends the requests back to back, so both lanes run at
+once. Each lane must deliver its 128 beats on 128 consecutive cycles on its
+own port, with every beat on the port of its lane. ``behind`` queues a 16×16
+and a chroma 8×8 behind a 32×32 and a chroma 8×8 behind a 16×16 in the
+large-TU lane, so the lane starts a smaller TU right after the last beat of
+a larger one.
+
 4.3 Floating-Point Reference
 ----------------------------
 

@@ -31,7 +31,6 @@ rtl/quadtree/dy_qt_store.sv
 rtl/quadtree/dy_qt_tile.sv
 rtl/quadtree/dy_quadtree.sv
 rtl/rdo/dy_rdo.sv
-rtl/rdo/dy_rdo_beat_fifo.sv
 rtl/rdo/dy_rdo_col.sv
 rtl/rdo/dy_rdo_gather.sv
 rtl/rdo/dy_rdo_lane.sv

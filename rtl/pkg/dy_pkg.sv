@@ -64,6 +64,9 @@ package dy_pkg;
   localparam int unsigned RefSpan       = 64;
   localparam int unsigned MdWordSamples = 32;    // one aligned 8x4 block
   localparam int unsigned LaneSamples   = 16;    // RDO lane width
+  localparam int unsigned RdoLanes      = 2;     // each with its own result port
+  localparam int unsigned RdoLaneSmall  = 0;     // luma 4x4 and 8x8, chroma 4x4
+  localparam int unsigned RdoLaneLarge  = 1;
   localparam int unsigned PredSamples   = 32;    // predictor width
 
   typedef logic [SampleWidth-1:0]        dy_sample_t;
@@ -379,7 +382,7 @@ package dy_pkg;
     logic         cbf;
   } dy_rdo_rsp_t;
 
-  // Recon and coefficient beats, emitted before the matching response
+  // Recon beat and coefficient beat of the same number, before the response
   typedef struct packed {
     dy_tile_t                      tile;
     dy_plane_e                     plane;
@@ -388,9 +391,9 @@ package dy_pkg;
     dy_pos_t                       y4;
     logic                          rdo_cand;
     dy_epoch_t                     epoch;
-    logic                          is_coef;  // else recon samples
     logic [5:0]                    beat;     // 16-entry beat in the TU
-    logic [LaneSamples-1:0][CoefWidth-1:0] data;
+    dy_sample_t [LaneSamples-1:0]  recon;    // raster over the TU
+    dy_coef_t [LaneSamples-1:0]    coef;     // levels in scan order
   } dy_rdo_data_t;
 
   // ===========================================================================

@@ -12,12 +12,12 @@ module dy_qt_store
     input logic clk_i,
     input logic rst_ni,
 
-    // RDO beats, already matched to a live job of this tile
-    input logic               data_we_i,
-    input logic         [4:0] data_set_i,
+    // RDO beats of each lane, already matched to a live job of this tile
+    input logic         [RdoLanes-1:0]      data_we_i,
+    input logic         [RdoLanes-1:0][4:0] data_set_i,
     // Tags of the beat are matched by the tile, only shape and data are used here
     /* verilator lint_off UNUSEDSIGNAL */
-    input dy_rdo_data_t       data_i,
+    input dy_rdo_data_t [RdoLanes-1:0]      data_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Edges of one held set
@@ -58,11 +58,21 @@ module dy_qt_store
   localparam int unsigned NumBanks = 4;
   localparam int unsigned QuadWidth = 4 * SampleWidth;
   localparam int unsigned CoefWords = LaneSamples * CoefWidth;
+
+  // The held sets are split into three groups of RAMs, because both RDO lanes
+  // write in the same cycle. The small lane writes luma 4x4 and 8x8 sets, the
+  // large lane luma 16x16 and 32x32 sets, and the chroma sets take one lane at
+  // a time, because a tile decides chroma one CU at a time.
+  localparam int unsigned NumGroups = 3;
+  localparam int unsigned GroupSmall = 0;
+  localparam int unsigned GroupLarge = 1;
+  localparam int unsigned GroupChroma = 2;
   localparam int unsigned Luma16Base = 64 * NumCand;
-  localparam int unsigned Luma8Base = Luma16Base + 32 * NumCand;
-  localparam int unsigned Luma4Base = Luma8Base + 8 * NumCand;
-  localparam int unsigned ChromaBase = Luma4Base + 2 * NumCand;
-  localparam int unsigned HeldDepth = ChromaBase + 64;
+  localparam int unsigned Luma4Base = 8 * NumCand;
+  localparam int unsigned LargeDepth = Luma16Base + 32 * NumCand;
+  localparam int unsigned SmallDepth = Luma4Base + 2 * NumCand;
+  localparam int unsigned ChromaDepth = 64;
+  localparam int unsigned HeldDepth = LargeDepth;
   localparam int unsigned FinalDepth = 192;
   localparam int unsigned BufferWords = 96;
   localparam int unsigned CbBase = 64;
@@ -75,16 +85,35 @@ module dy_qt_store
   typedef logic [FinalAw-1:0] final_addr_t;
   typedef logic [QuadWidth-1:0] quad_t;
 
+  function automatic int unsigned group_depth(int unsigned group);
+    case (group)
+      GroupSmall: return SmallDepth;
+      GroupLarge: return LargeDepth;
+      default:    return ChromaDepth;
+    endcase
+  endfunction
+
+  // Only the plane bit and the upper level bit choose the group
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [1:0] group_of(logic [4:0] set);
+    if (set[4]) begin
+      return 2'(GroupChroma);
+    end
+    return set[3] ? 2'(GroupLarge) : 2'(GroupSmall);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // First word of a set inside its group
   function automatic held_addr_t set_base(logic [4:0] set);
     logic [1:0] pair;
     pair = set[1:0];
     if (set[4]) begin
-      return held_addr_t'(ChromaBase + 16 * int'(pair));
+      return held_addr_t'(16 * int'(pair));
     end
     case (set[3:2])
       2'd3:    return held_addr_t'(64 * int'(set[1]));
       2'd2:    return held_addr_t'(Luma16Base + 16 * int'(pair));
-      2'd1:    return held_addr_t'(Luma8Base + 4 * int'(pair));
+      2'd1:    return held_addr_t'(4 * int'(pair));
       default: return held_addr_t'(Luma4Base + int'(pair));
     endcase
   endfunction
@@ -163,96 +192,124 @@ module dy_qt_store
   // Held set writes
   // ===========================================================================
 
-  logic       [ NumBanks-1:0] held_we;
-  held_addr_t [ NumBanks-1:0] held_waddr;
-  quad_t      [ NumBanks-1:0] held_wdata;
-  logic                       coef_we;
-  held_addr_t                 coef_waddr;
-  logic       [CoefWords-1:0] coef_wdata;
+  logic       [RdoLanes-1:0][ NumBanks-1:0] lane_we;
+  held_addr_t [RdoLanes-1:0][ NumBanks-1:0] lane_waddr;
+  quad_t      [RdoLanes-1:0][ NumBanks-1:0] lane_wdata;
+  logic       [RdoLanes-1:0][          1:0] lane_group;
+  held_addr_t [RdoLanes-1:0]                lane_coef_waddr;
 
   always_comb begin
     logic [7:0] rq;
     logic [1:0] bank;
+    lane_we    = '0;
+    lane_waddr = '0;
+    lane_wdata = '0;
+    for (int lane = 0; lane < RdoLanes; lane++) begin
+      lane_group[lane] = group_of(data_set_i[lane]);
+      for (int i = 0; i < NumBanks; i++) begin
+        rq = beat_quad(data_i[lane].level, data_i[lane].beat, i);
+        bank = bank_of(rq[4:3], rq[1:0]);
+        lane_we[lane][bank] = data_we_i[lane];
+        lane_waddr[lane][bank] = set_base(data_set_i[lane]) +
+            held_addr_t'(local_index(data_i[lane].level, rq[7:3], rq[2:0]));
+        for (int j = 0; j < 4; j++) begin
+          lane_wdata[lane][bank][j*SampleWidth+:SampleWidth] = data_i[lane].recon[4*i+j];
+        end
+      end
+      lane_coef_waddr[lane] = set_base(data_set_i[lane]) + held_addr_t'(data_i[lane].beat);
+    end
+  end
+
+  // One writer per group and cycle, the small lane first
+  logic       [NumGroups-1:0]                held_we;
+  held_addr_t [NumGroups-1:0][ NumBanks-1:0] held_waddr;
+  quad_t      [NumGroups-1:0][ NumBanks-1:0] held_wdata;
+  held_addr_t [NumGroups-1:0]                coef_waddr;
+  logic       [NumGroups-1:0][CoefWords-1:0] coef_wdata;
+
+  always_comb begin
     held_we    = '0;
     held_waddr = '0;
     held_wdata = '0;
-    for (int i = 0; i < NumBanks; i++) begin
-      rq = beat_quad(data_i.level, data_i.beat, i);
-      bank = bank_of(rq[4:3], rq[1:0]);
-      held_we[bank] = data_we_i && !data_i.is_coef;
-      held_waddr[bank] = set_base(data_set_i) +
-          held_addr_t'(local_index(data_i.level, rq[7:3], rq[2:0]));
-      for (int j = 0; j < 4; j++) begin
-        held_wdata[bank][j*SampleWidth+:SampleWidth] = data_i.data[4*i+j][SampleWidth-1:0];
+    coef_waddr = '0;
+    coef_wdata = '0;
+    for (int group = 0; group < NumGroups; group++) begin
+      for (int lane = RdoLanes - 1; lane >= 0; lane--) begin
+        if (data_we_i[lane] && lane_group[lane] == 2'(group)) begin
+          held_we[group]    = 1'b1;
+          held_waddr[group] = lane_waddr[lane];
+          held_wdata[group] = lane_wdata[lane];
+          coef_waddr[group] = lane_coef_waddr[lane];
+          coef_wdata[group] = data_i[lane].coef;
+        end
       end
     end
-    coef_we    = data_we_i && data_i.is_coef;
-    coef_waddr = set_base(data_set_i) + held_addr_t'(data_i.beat);
-    coef_wdata = data_i.data;
   end
 
   // ===========================================================================
   // Edge capture
   // ===========================================================================
 
-  dy_sample_t [    NumSets-1:0][RegionSize-1:0] set_bottom;
-  dy_sample_t [    NumSets-1:0][RegionSize-1:0] set_right;
-  logic       [ RegionSize-1:0]                 bottom_we;
-  dy_sample_t [ RegionSize-1:0]                 bottom_val;
-  logic       [ RegionSize-1:0]                 right_we;
-  dy_sample_t [ RegionSize-1:0]                 right_val;
-  dy_sample_t [LaneSamples-1:0]                 beat_val;
+  dy_sample_t [ NumSets-1:0][RegionSize-1:0] set_bottom;
+  dy_sample_t [ NumSets-1:0][RegionSize-1:0] set_right;
+  logic       [RdoLanes-1:0][RegionSize-1:0] bottom_we;
+  dy_sample_t [RdoLanes-1:0][RegionSize-1:0] bottom_val;
+  logic       [RdoLanes-1:0][RegionSize-1:0] right_we;
+  dy_sample_t [RdoLanes-1:0][RegionSize-1:0] right_val;
 
   // Bottom row and right column samples carried by one recon beat
   always_comb begin
-    logic [4:0] row;
-    for (int s = 0; s < LaneSamples; s++) begin
-      beat_val[s] = data_i.data[s][SampleWidth-1:0];
-    end
+    logic       [          4:0] row;
+    logic       [          5:0] beat;
+    dy_sample_t [LaneSamples-1:0] beat_val;
     bottom_we  = '0;
     bottom_val = '0;
     right_we   = '0;
     right_val  = '0;
-    row        = '0;
-    case (data_i.level)
-      Level4: begin
-        for (int s = 0; s < 4; s++) begin
-          bottom_we[s]  = 1'b1;
-          bottom_val[s] = beat_val[12+s];
-          right_we[s]   = 1'b1;
-          right_val[s]  = beat_val[4*s+3];
+    for (int lane = 0; lane < RdoLanes; lane++) begin
+      beat_val = data_i[lane].recon;
+      beat     = data_i[lane].beat;
+      row      = '0;
+      case (data_i[lane].level)
+        Level4: begin
+          for (int s = 0; s < 4; s++) begin
+            bottom_we[lane][s]  = 1'b1;
+            bottom_val[lane][s] = beat_val[12+s];
+            right_we[lane][s]   = 1'b1;
+            right_val[lane][s]  = beat_val[4*s+3];
+          end
         end
-      end
-      Level8: begin
-        for (int s = 0; s < 8; s++) begin
-          bottom_we[s]  = (data_i.beat[1:0] == 2'd3);
-          bottom_val[s] = beat_val[8+s];
+        Level8: begin
+          for (int s = 0; s < 8; s++) begin
+            bottom_we[lane][s]  = (beat[1:0] == 2'd3);
+            bottom_val[lane][s] = beat_val[8+s];
+          end
+          for (int k = 0; k < 2; k++) begin
+            row                  = 5'({beat[1:0], 1'b0}) + 5'(k);
+            right_we[lane][row]  = 1'b1;
+            right_val[lane][row] = beat_val[8*k+7];
+          end
         end
-        for (int k = 0; k < 2; k++) begin
-          row            = 5'({data_i.beat[1:0], 1'b0}) + 5'(k);
-          right_we[row]  = 1'b1;
-          right_val[row] = beat_val[8*k+7];
+        Level16: begin
+          for (int s = 0; s < 16; s++) begin
+            bottom_we[lane][s]  = (beat[3:0] == 4'd15);
+            bottom_val[lane][s] = beat_val[s];
+          end
+          row                  = 5'(beat[3:0]);
+          right_we[lane][row]  = 1'b1;
+          right_val[lane][row] = beat_val[15];
         end
-      end
-      Level16: begin
-        for (int s = 0; s < 16; s++) begin
-          bottom_we[s]  = (data_i.beat[3:0] == 4'd15);
-          bottom_val[s] = beat_val[s];
+        default: begin
+          for (int s = 0; s < 16; s++) begin
+            bottom_we[lane][{beat[0], 4'(s)}]  = (beat[5:1] == 5'd31);
+            bottom_val[lane][{beat[0], 4'(s)}] = beat_val[s];
+          end
+          row                  = beat[5:1];
+          right_we[lane][row]  = beat[0];
+          right_val[lane][row] = beat_val[15];
         end
-        row            = 5'(data_i.beat[3:0]);
-        right_we[row]  = 1'b1;
-        right_val[row] = beat_val[15];
-      end
-      default: begin
-        for (int s = 0; s < 16; s++) begin
-          bottom_we[{data_i.beat[0], 4'(s)}]  = (data_i.beat[5:1] == 5'd31);
-          bottom_val[{data_i.beat[0], 4'(s)}] = beat_val[s];
-        end
-        row            = data_i.beat[5:1];
-        right_we[row]  = data_i.beat[0];
-        right_val[row] = beat_val[15];
-      end
-    endcase
+      endcase
+    end
   end
 
   // Edge samples are data and are never read before a job writes them. Samples
@@ -262,19 +319,21 @@ module dy_qt_store
 
     if (set_used(set)) begin : g_used
       logic                  set_we;
+      logic                  set_lane;
       dy_sample_t [Span-1:0] bottom_q;
       dy_sample_t [Span-1:0] right_q;
 
-      assign set_we = data_we_i && !data_i.is_coef && (data_set_i == 5'(set));
+      assign set_lane = data_we_i[RdoLaneLarge] && (data_set_i[RdoLaneLarge] == 5'(set));
+      assign set_we   = set_lane || (data_we_i[RdoLaneSmall] && (data_set_i[RdoLaneSmall] == 5'(set)));
 
       always_ff @(posedge clk_i) begin
         if (set_we) begin
           for (int s = 0; s < Span; s++) begin
-            if (bottom_we[s]) begin
-              bottom_q[s] <= bottom_val[s];
+            if (bottom_we[set_lane][s]) begin
+              bottom_q[s] <= bottom_val[set_lane][s];
             end
-            if (right_we[s]) begin
-              right_q[s] <= right_val[s];
+            if (right_we[set_lane][s]) begin
+              right_q[s] <= right_val[set_lane][s];
             end
           end
         end
@@ -514,20 +573,55 @@ module dy_qt_store
   // RAMs
   // ===========================================================================
 
-  for (genvar b = 0; b < NumBanks; b++) begin : g_bank
-    dy_ram_1r1w #(
-        .Depth(HeldDepth),
-        .Width(QuadWidth)
-    ) u_held_recon (
-        .clk_i  (clk_i),
-        .we_i   (held_we[b]),
-        .waddr_i(held_waddr[b]),
-        .wdata_i(held_wdata[b]),
-        .re_i   (held_re[b]),
-        .raddr_i(held_raddr[b]),
-        .rdata_o(held_rdata[b])
-    );
+  quad_t [NumGroups-1:0][NumBanks-1:0] group_rdata;
+  logic  [NumGroups-1:0][CoefWords-1:0] group_coef_rdata;
+  logic  [         1:0]                 read_group;
+  logic  [         1:0]                 data_group;
 
+  assign read_group = group_of(copy_head.set);
+  assign data_group = group_of(wr_set_q);
+
+  for (genvar g = 0; g < NumGroups; g++) begin : g_group
+    localparam int unsigned Depth = group_depth(g);
+    localparam int unsigned Aw = $clog2(Depth);
+
+    logic group_re;
+
+    assign group_re = head_valid && (read_group == 2'(g));
+
+    for (genvar b = 0; b < NumBanks; b++) begin : g_held_bank
+      dy_ram_1r1w #(
+          .Depth(Depth),
+          .Width(QuadWidth)
+      ) u_held_recon (
+          .clk_i  (clk_i),
+          .we_i   (held_we[g]),
+          .waddr_i(Aw'(held_waddr[g][b])),
+          .wdata_i(held_wdata[g][b]),
+          .re_i   (group_re && held_re[b]),
+          .raddr_i(Aw'(held_raddr[b])),
+          .rdata_o(group_rdata[g][b])
+      );
+    end
+
+    dy_ram_1r1w #(
+        .Depth(Depth),
+        .Width(CoefWords)
+    ) u_held_coef (
+        .clk_i  (clk_i),
+        .we_i   (held_we[g]),
+        .waddr_i(Aw'(coef_waddr[g])),
+        .wdata_i(coef_wdata[g]),
+        .re_i   (group_re),
+        .raddr_i(Aw'(set_base(copy_head.set) + held_addr_t'(beat_q))),
+        .rdata_o(group_coef_rdata[g])
+    );
+  end
+
+  assign held_rdata = group_rdata[data_group];
+  assign coef_rdata = group_coef_rdata[data_group];
+
+  for (genvar b = 0; b < NumBanks; b++) begin : g_bank
     dy_ram_1r1w #(
         .Depth(FinalDepth),
         .Width(QuadWidth)
@@ -541,19 +635,6 @@ module dy_qt_store
         .rdata_o(final_rdata[b])
     );
   end
-
-  dy_ram_1r1w #(
-      .Depth(HeldDepth),
-      .Width(CoefWords)
-  ) u_held_coef (
-      .clk_i  (clk_i),
-      .we_i   (coef_we),
-      .waddr_i(coef_waddr),
-      .wdata_i(coef_wdata),
-      .re_i   (head_valid),
-      .raddr_i(set_base(copy_head.set) + held_addr_t'(beat_q)),
-      .rdata_o(coef_rdata)
-  );
 
   dy_ram_1r1w #(
       .Depth(FinalDepth),
@@ -573,9 +654,21 @@ module dy_qt_store
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  a_held_banks_distinct :
+  for (genvar lane = 0; lane < RdoLanes; lane++) begin : g_lane_check
+    a_held_banks_distinct :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      data_we_i[lane] |-> (lane_we[lane] == '1));
+
+    a_write_kept :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      data_we_i[lane] |-> set_used(32'(data_set_i[lane]))
+                          && (4 << data_i[lane].level) <= edge_span(32'(data_set_i[lane])));
+  end
+
+  // The lanes never meet on one group of RAMs
+  a_one_writer_per_group :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    data_we_i && !data_i.is_coef |-> (held_we == '1));
+    data_we_i == '1 |-> lane_group[RdoLaneSmall] != lane_group[RdoLaneLarge]);
 
   a_copy_banks_distinct :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wr_valid_q |-> (final_we == '1));
@@ -591,17 +684,10 @@ module dy_qt_store
   a_queue_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(queue_count) <= CopyDepth);
 
-  // Writes land only in kept sets and never pass their edge span
-  logic write_kept;
-  logic write_fits;
+  // Copies read only kept sets
   logic copy_kept;
 
-  assign write_kept = set_used(32'(data_set_i));
-  assign write_fits = (4 << data_i.level) <= edge_span(32'(data_set_i));
-  assign copy_kept  = set_used(32'(copy_set_i));
-
-  a_write_kept :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) data_we_i |-> write_kept && write_fits);
+  assign copy_kept = set_used(32'(copy_set_i));
 
   a_copy_kept :
   assert property (@(posedge clk_i) disable iff (!rst_ni) copy_valid_i |-> copy_kept);

@@ -55,10 +55,10 @@ module dy_qt_tile
     output logic         rdo_req_valid_o,
     input  logic         rdo_req_ready_i,
     output dy_rdo_req_t  rdo_req_o,
-    input  logic         rdo_data_valid_i,
-    input  dy_rdo_data_t rdo_data_i,
-    input  logic         rdo_rsp_valid_i,
-    input  dy_rdo_rsp_t  rdo_rsp_i,
+    input  logic         [RdoLanes-1:0] rdo_data_valid_i,
+    input  dy_rdo_data_t [RdoLanes-1:0] rdo_data_i,
+    input  logic         [RdoLanes-1:0] rdo_rsp_valid_i,
+    input  dy_rdo_rsp_t  [RdoLanes-1:0] rdo_rsp_i,
 
     // Packer
     output logic              out_valid_o,
@@ -292,8 +292,8 @@ module dy_qt_tile
         .rdo_req_valid_o  (eng_rdo_valid[l]),
         .rdo_req_ready_i  (eng_rdo_ready[l]),
         .rdo_req_o        (eng_rdo_req[l]),
-        .rdo_rsp_valid_i  (rdo_rsp_valid_i),
-        .rdo_rsp_i        (rdo_rsp_i),
+        .rdo_rsp_valid_i  (rdo_rsp_valid_i[l>=Level16]),
+        .rdo_rsp_i        (rdo_rsp_i[l>=Level16]),
         .epoch_o          (eng_epoch[l]),
         .collect_o        (eng_collect[l]),
         .bank_o           (eng_bank[l]),
@@ -327,6 +327,7 @@ module dy_qt_tile
   logic                 chroma_rdo_ready;
   dy_rdo_req_t          chroma_rdo_req;
   logic                 chroma_collect;
+  logic                 chroma_rsp_lane;
   logic                 chroma_copy_valid;
   logic                 chroma_copy_ready;
   logic           [4:0] chroma_copy_set;
@@ -341,6 +342,11 @@ module dy_qt_tile
   logic           [2:0] chroma_info_ipm;
   dy_mode_t             chroma_info_mode;
   logic                 open_done_chroma;
+
+  // Chroma of one CU runs in one RDO lane, so one lane at a time answers it
+  assign chroma_rsp_lane = rdo_rsp_valid_i[RdoLaneLarge]
+                        && (rdo_rsp_i[RdoLaneLarge].tile == dy_tile_t'(Tile))
+                        && (rdo_rsp_i[RdoLaneLarge].plane != PlaneY);
 
   dy_qt_chroma #(
       .Tile(Tile)
@@ -373,8 +379,8 @@ module dy_qt_tile
       .rdo_req_valid_o  (chroma_rdo_valid),
       .rdo_req_ready_i  (chroma_rdo_ready),
       .rdo_req_o        (chroma_rdo_req),
-      .rdo_rsp_valid_i  (rdo_rsp_valid_i),
-      .rdo_rsp_i        (rdo_rsp_i),
+      .rdo_rsp_valid_i  (rdo_rsp_valid_i[chroma_rsp_lane]),
+      .rdo_rsp_i        (rdo_rsp_i[chroma_rsp_lane]),
       .collect_o        (chroma_collect),
       .copy_valid_o     (chroma_copy_valid),
       .copy_ready_i     (chroma_copy_ready),
@@ -398,8 +404,8 @@ module dy_qt_tile
   // Region store
   // ===========================================================================
 
-  logic                             data_we;
-  logic       [           4:0]      data_set;
+  logic       [  RdoLanes-1:0]      data_we;
+  logic       [  RdoLanes-1:0][4:0] data_set;
   logic       [           4:0]      edge_set;
   dy_sample_t [RegionSize-1:0]      edge_bottom;
   dy_sample_t [RegionSize-1:0]      edge_right;
@@ -421,15 +427,20 @@ module dy_qt_tile
 
   // Stale results are dropped here, before any buffer write
   always_comb begin
-    data_we  = 1'b0;
+    data_we  = '0;
     data_set = '0;
-    if (rdo_data_valid_i && (rdo_data_i.tile == dy_tile_t'(Tile))) begin
-      if (rdo_data_i.plane == PlaneY) begin
-        data_we  = eng_collect[rdo_data_i.level] && (rdo_data_i.epoch == eng_epoch[rdo_data_i.level]);
-        data_set = {1'b0, rdo_data_i.level, rdo_data_i.rdo_cand, eng_bank[rdo_data_i.level]};
-      end else begin
-        data_we  = chroma_collect;
-        data_set = {1'b1, 2'b00, rdo_data_i.rdo_cand, rdo_data_i.plane == PlaneCr};
+    for (int lane = 0; lane < RdoLanes; lane++) begin
+      if (rdo_data_valid_i[lane] && (rdo_data_i[lane].tile == dy_tile_t'(Tile))) begin
+        if (rdo_data_i[lane].plane == PlaneY) begin
+          data_we[lane]  = eng_collect[rdo_data_i[lane].level]
+                        && (rdo_data_i[lane].epoch == eng_epoch[rdo_data_i[lane].level]);
+          data_set[lane] = {1'b0, rdo_data_i[lane].level, rdo_data_i[lane].rdo_cand,
+                            eng_bank[rdo_data_i[lane].level]};
+        end else begin
+          data_we[lane]  = chroma_collect;
+          data_set[lane] = {1'b1, 2'b00, rdo_data_i[lane].rdo_cand,
+                            rdo_data_i[lane].plane == PlaneCr};
+        end
       end
     end
   end
@@ -1042,10 +1053,13 @@ module dy_qt_tile
   assert property (@(posedge clk_i) disable iff (!rst_ni) chroma_start |-> chroma_idle);
 
   // Luma results reach a held set only with the live epoch of their level
-  a_no_stale_write :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    data_we && (rdo_data_i.plane == PlaneY)
-    |-> (rdo_data_i.epoch == eng_epoch[rdo_data_i.level]) && eng_collect[rdo_data_i.level]);
+  for (genvar lane = 0; lane < RdoLanes; lane++) begin : g_lane_check
+    a_no_stale_write :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      data_we[lane] && (rdo_data_i[lane].plane == PlaneY)
+      |-> (rdo_data_i[lane].epoch == eng_epoch[rdo_data_i[lane].level])
+          && eng_collect[rdo_data_i[lane].level]);
+  end
 
   a_no_stale_rsp :
   assert property (@(posedge clk_i) disable iff (!rst_ni) eng_done[0] |-> !eng_abort[0]);

@@ -56,10 +56,10 @@ module dy_quadtree
     output logic         rdo_req_valid_o,
     input  logic         rdo_req_ready_i,
     output dy_rdo_req_t  rdo_req_o,
-    input  logic         rdo_data_valid_i,
-    input  dy_rdo_data_t rdo_data_i,
-    input  logic         rdo_rsp_valid_i,
-    input  dy_rdo_rsp_t  rdo_rsp_i,
+    input  logic         [RdoLanes-1:0] rdo_data_valid_i,
+    input  dy_rdo_data_t [RdoLanes-1:0] rdo_data_i,
+    input  logic         [RdoLanes-1:0] rdo_rsp_valid_i,
+    input  dy_rdo_rsp_t  [RdoLanes-1:0] rdo_rsp_i,
 
     // Packer
     output logic              out_region_valid_o,

@@ -24,17 +24,16 @@ module dy_rdo
     output dy_rdo_orig_req_t [1:0] orig_req_o,
     input  dy_rdo_orig_rsp_t [1:0] orig_rsp_i,
 
-    output logic         data_valid_o,
-    output dy_rdo_data_t data_o,
+    output logic         [RdoLanes-1:0] data_valid_o,
+    output dy_rdo_data_t [RdoLanes-1:0] data_o,
 
-    output logic        rsp_valid_o,
-    output dy_rdo_rsp_t rsp_o
+    output logic        [RdoLanes-1:0] rsp_valid_o,
+    output dy_rdo_rsp_t [RdoLanes-1:0] rsp_o
 );
 
-  localparam int unsigned NumLanes = 2;
-  localparam int unsigned LaneSmall = 0;
-  localparam int unsigned LaneLarge = 1;
-  localparam int unsigned EndWidth = 4;
+  localparam int unsigned NumLanes = RdoLanes;
+  localparam int unsigned LaneSmall = RdoLaneSmall;
+  localparam int unsigned LaneLarge = RdoLaneLarge;
 
   // ===========================================================================
   // Lane select
@@ -76,11 +75,8 @@ module dy_rdo
   // ===========================================================================
 
   logic         [NumLanes-1:0] lane_data_valid;
-  logic         [NumLanes-1:0] lane_data_ready;
   dy_rdo_data_t [NumLanes-1:0] lane_data;
-  logic         [NumLanes-1:0] lane_tu_end;
   logic         [NumLanes-1:0] lane_rsp_valid;
-  logic         [NumLanes-1:0] lane_rsp_ready;
   dy_rdo_rsp_t  [NumLanes-1:0] lane_rsp;
 
   for (genvar lane = 0; lane < NumLanes; lane++) begin : gen_lane
@@ -100,68 +96,31 @@ module dy_rdo
         .orig_req_o      (orig_req_o[lane]),
         .orig_rsp_i      (orig_rsp_i[lane]),
         .data_valid_o    (lane_data_valid[lane]),
-        .data_ready_i    (lane_data_ready[lane]),
         .data_o          (lane_data[lane]),
-        .data_tu_end_o   (lane_tu_end[lane]),
         .rsp_valid_o     (lane_rsp_valid[lane]),
-        .rsp_ready_i     (lane_rsp_ready[lane]),
         .rsp_o           (lane_rsp[lane])
     );
   end
 
   // ===========================================================================
-  // Merge by tag
+  // Result ports
   // ===========================================================================
 
-  // A lane's response waits until its last data beat has left, because the
-  // two lanes share one data port and finish out of order.
-  logic [NumLanes-1:0][EndWidth-1:0] ends_ahead_q;
-  logic [NumLanes-1:0]               rsp_eligible;
-  logic                              data_turn_q;
-  logic                              rsp_turn_q;
-  logic                              data_pick;
-  logic                              rsp_pick;
-
-  for (genvar lane = 0; lane < NumLanes; lane++) begin : gen_eligible
-    assign rsp_eligible[lane] = lane_rsp_valid[lane] && (ends_ahead_q[lane] != '0);
-  end
-
-  always_comb begin
-    data_pick = (lane_data_valid == 2'b11) ? data_turn_q : lane_data_valid[LaneLarge];
-    rsp_pick = (rsp_eligible == 2'b11) ? rsp_turn_q : rsp_eligible[LaneLarge];
-    lane_data_ready = '0;
-    lane_rsp_ready = '0;
-    lane_data_ready[data_pick] = lane_data_valid[data_pick];
-    lane_rsp_ready[rsp_pick] = rsp_eligible[rsp_pick];
-  end
-
+  // Each lane owns its data and response port, so neither waits on the
+  // other. The registers only cut the wires to the quadtree.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ends_ahead_q <= '0;
-      data_turn_q  <= 1'b0;
-      rsp_turn_q   <= 1'b0;
-      data_valid_o <= 1'b0;
-      rsp_valid_o  <= 1'b0;
+      data_valid_o <= '0;
+      rsp_valid_o  <= '0;
     end else begin
-      for (int lane = 0; lane < NumLanes; lane++) begin
-        ends_ahead_q[lane] <= ends_ahead_q[lane] +
-                              EndWidth'(lane_data_ready[lane] && lane_tu_end[lane]) -
-                              EndWidth'(lane_rsp_ready[lane]);
-      end
-      if (lane_data_valid == 2'b11) begin
-        data_turn_q <= !data_pick;
-      end
-      if (rsp_eligible == 2'b11) begin
-        rsp_turn_q <= !rsp_pick;
-      end
-      data_valid_o <= |lane_data_valid;
-      rsp_valid_o  <= |rsp_eligible;
+      data_valid_o <= lane_data_valid;
+      rsp_valid_o  <= lane_rsp_valid;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    data_o <= lane_data[data_pick];
-    rsp_o  <= lane_rsp[rsp_pick];
+    data_o <= lane_data;
+    rsp_o  <= lane_rsp;
   end
 
 `ifndef SYNTHESIS
@@ -171,14 +130,6 @@ module dy_rdo
                                        $stable(
       req_i
   ));
-  a_ends_no_wrap :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                                       ends_ahead_q[LaneSmall] != '1 &&
-                                       ends_ahead_q[LaneLarge] != '1);
-  a_one_data_pop :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(lane_data_ready));
-  a_one_rsp_pop :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(lane_rsp_ready));
 
   localparam int unsigned NumRdoCand = Cfg.NumRdoCand;
   localparam int unsigned NumChromaCand = 2;
@@ -201,10 +152,14 @@ module dy_rdo
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                                        req_valid_i && req_i.plane != PlaneY |->
                                        int'(req_i.pred_slot) < NumChromaCand);
-  a_rsp_after_data :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                                       lane_rsp_ready[LaneSmall] |->
-                                       ends_ahead_q[LaneSmall] != '0);
+  for (genvar lane = 0; lane < NumLanes; lane++) begin : gen_lane_check
+    a_lane_plane :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                                         data_valid_o[lane] |->
+                                         (data_o[lane].plane == PlaneY ?
+                                          data_o[lane].level >= Level16 :
+                                          data_o[lane].level >= Level8) == (lane == LaneLarge));
+  end
 `endif
 
 endmodule

@@ -8,10 +8,7 @@ module dy_rdo_lane
 #(
     parameter  dy_cfg_t     Cfg       = DyCfg10bit,
     parameter  bit          LargeLane = 1'b0,
-    localparam int unsigned MaxLog2n  = LargeLane ? 5 : 3,
-    localparam int unsigned DataDepth = LargeLane ? 64 : 16,
-    localparam int unsigned RspDepth  = 8,
-    localparam int unsigned FreeWidth = $clog2(DataDepth + 3)
+    localparam int unsigned MaxLog2n  = LargeLane ? 5 : 3
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -30,12 +27,9 @@ module dy_rdo_lane
     input  dy_rdo_orig_rsp_t orig_rsp_i,
 
     output logic         data_valid_o,
-    input  logic         data_ready_i,
     output dy_rdo_data_t data_o,
-    output logic         data_tu_end_o,
 
     output logic        rsp_valid_o,
-    input  logic        rsp_ready_i,
     output dy_rdo_rsp_t rsp_o
 );
 
@@ -44,11 +38,14 @@ module dy_rdo_lane
   localparam int unsigned MaxN = 1 << MaxLog2n;
   localparam int unsigned MaxBlocks = MaxN / 4;
   localparam int unsigned HalfDepth = MaxBlocks * MaxBlocks;
-  // Small TUs are short next to the pipeline depth, so the small lane keeps
-  // more TUs in flight than two halves would allow.
-  localparam int unsigned T1Slots = LargeLane ? 2 : 8;
-  localparam int unsigned T2Slots = LargeLane ? 2 : 8;
-  localparam int unsigned SideSlots = LargeLane ? 3 : 16;
+  // Slots are sized so that a lane runs back-to-back TUs of its largest size
+  // at one beat per cycle. A slot lives from its first write to its last
+  // read: a 32x32 TU holds a first-buffer slot about 145 cycles, a
+  // second-buffer slot about 180 and a side slot about 255, and an 8x8 TU
+  // about 25, 50 and 65.
+  localparam int unsigned T1Slots = LargeLane ? 3 : 8;
+  localparam int unsigned T2Slots = LargeLane ? 3 : 16;
+  localparam int unsigned SideSlots = LargeLane ? 5 : 20;
   localparam int unsigned T1SlotWidth = $clog2(T1Slots);
   localparam int unsigned T2SlotWidth = $clog2(T2Slots);
   localparam int unsigned SideSlotWidth = $clog2(SideSlots + 1);
@@ -201,7 +198,7 @@ module dy_rdo_lane
   logic         [      T2Slots-1:0] rate_ok_q;
   logic         [  T2SlotWidth-1:0] t2_wr_q;
   logic         [  T2SlotWidth-1:0] t2_rd_q;
-  logic         [              3:0] side_wr_q;
+  dy_side_slot_t                    side_wr_q;
   logic         [SideSlotWidth-1:0] side_count_q;
   dy_rdo_job_t                      job1_q         [T1Slots];
   dy_rdo_job_t                      job2_q         [T2Slots];
@@ -224,6 +221,14 @@ module dy_rdo_lane
   logic                             side_free;
   logic                             half_free;
   logic         [  T2SlotWidth-1:0] half_free_half;
+
+  function automatic logic [T1SlotWidth-1:0] next_t1(input logic [T1SlotWidth-1:0] slot);
+    return (32'(slot) == T1Slots - 1) ? '0 : slot + 1'b1;
+  endfunction
+
+  function automatic logic [T2SlotWidth-1:0] next_t2(input logic [T2SlotWidth-1:0] slot);
+    return (32'(slot) == T2Slots - 1) ? '0 : slot + 1'b1;
+  endfunction
 
   assign load_start = job_valid && load_ready && !t1_busy_q[t1_wr_q] &&
                       (side_count_q < SideSlotWidth'(SideSlots));
@@ -259,17 +264,17 @@ module dy_rdo_lane
     end else begin
       if (load_start) begin
         t1_busy_q[t1_wr_q] <= 1'b1;
-        t1_wr_q            <= t1_wr_q + 1'b1;
-        side_wr_q          <= (side_wr_q == 4'(SideSlots - 1)) ? '0 : side_wr_q + 1'b1;
+        t1_wr_q            <= next_t1(t1_wr_q);
+        side_wr_q          <= (side_wr_q == 5'(SideSlots - 1)) ? '0 : side_wr_q + 1'b1;
       end
       if (t1_done) begin
         t1_full_q[t1_done_half] <= 1'b1;
       end
       if (col_start) begin
         t1_full_q[t1_rd_q] <= 1'b0;
-        t1_rd_q            <= t1_rd_q + 1'b1;
+        t1_rd_q            <= next_t1(t1_rd_q);
         t2_busy_q[t2_wr_q] <= 1'b1;
-        t2_wr_q            <= t2_wr_q + 1'b1;
+        t2_wr_q            <= next_t2(t2_wr_q);
       end
       if (t1_free) begin
         t1_busy_q[t1_free_half] <= 1'b0;
@@ -283,7 +288,7 @@ module dy_rdo_lane
       if (out_start) begin
         t2_full_q[t2_rd_q] <= 1'b0;
         rate_ok_q[t2_rd_q] <= 1'b0;
-        t2_rd_q            <= t2_rd_q + 1'b1;
+        t2_rd_q            <= next_t2(t2_rd_q);
       end
       if (half_free) begin
         t2_busy_q[half_free_half] <= 1'b0;
@@ -452,34 +457,19 @@ module dy_rdo_lane
   );
 
   // ===========================================================================
-  // Output queues
+  // Inverse row transform and results
   // ===========================================================================
 
-  typedef struct packed {
-    dy_rdo_data_t data;
-    logic         tu_end;
-  } lane_beat_t;
-
-  logic                        beat_push;
-  lane_beat_t                  beat_in;
-  lane_beat_t                  beat_out;
-  logic        [FreeWidth-1:0] data_count;
-  logic        [FreeWidth-1:0] data_free;
-  logic                        rsp_push;
-  dy_rdo_rsp_t                 rsp_in;
-  logic        [          3:0] rsp_count;
-  logic        [FreeWidth-1:0] rsp_free;
-  logic                        rsp_in_ready;
-
-  assign data_free = (data_count >= FreeWidth'(DataDepth)) ? '0 : FreeWidth'(DataDepth) - data_count;
-  assign rsp_free = FreeWidth'(RspDepth) - FreeWidth'(rsp_count);
+  // An out entry lives from its start to its response, about 20 cycles, so
+  // the small lane keeps more of them for back-to-back 4x4 and 8x8 TUs.
+  localparam int unsigned OutEntries = LargeLane ? 8 : 16;
 
   dy_rdo_out #(
-      .Cfg      (Cfg),
-      .MaxLog2n (MaxLog2n),
-      .SideDepth(SideDepth),
-      .T2Slots  (T2Slots),
-      .FreeWidth(FreeWidth)
+      .Cfg       (Cfg),
+      .MaxLog2n  (MaxLog2n),
+      .SideDepth (SideDepth),
+      .T2Slots   (T2Slots),
+      .NumEntries(OutEntries)
   ) u_out (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -500,52 +490,13 @@ module dy_rdo_lane
       .coef_rdata_i    (coef_rdata),
       .half_free_o     (half_free),
       .half_free_half_o(half_free_half),
-      .data_free_i     (data_free),
-      .data_valid_o    (beat_push),
-      .data_o          (beat_in.data),
-      .data_tu_end_o   (beat_in.tu_end),
-      .rsp_free_i      (rsp_free),
-      .rsp_valid_o     (rsp_push),
-      .rsp_o           (rsp_in)
-  );
-
-  dy_rdo_beat_fifo #(
-      .data_t(lane_beat_t),
-      .Depth (DataDepth)
-  ) u_data_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (beat_push),
-      .in_data_i  (beat_in),
-      .out_valid_o(data_valid_o),
-      .out_ready_i(data_ready_i),
-      .out_data_o (beat_out),
-      .count_o    (data_count)
-  );
-
-  assign data_o        = beat_out.data;
-  assign data_tu_end_o = beat_out.tu_end;
-
-  dy_fifo #(
-      .data_t(dy_rdo_rsp_t),
-      .Depth (RspDepth)
-  ) u_rsp_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (rsp_push),
-      .in_ready_o (rsp_in_ready),
-      .in_data_i  (rsp_in),
-      .out_valid_o(rsp_valid_o),
-      .out_ready_i(rsp_ready_i),
-      .out_data_o (rsp_o),
-      .count_o    (rsp_count)
+      .data_valid_o    (data_valid_o),
+      .data_o          (data_o),
+      .rsp_valid_o     (rsp_valid_o),
+      .rsp_o           (rsp_o)
   );
 
 `ifndef SYNTHESIS
-  a_beat_fifo_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) beat_push |-> data_free != '0);
-  a_rsp_fifo_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_push |-> rsp_in_ready);
   a_pred_slot_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) job_valid |-> load_base_hit);
   a_rate_before_t2 :

@@ -63,7 +63,7 @@ module dy_rdo_load
     dy_log2n_t              log2n;
     logic                   dst;
     logic [T1SlotWidth-1:0] slot;
-    logic [3:0]             side_slot;
+    dy_side_slot_t          side_slot;
   } issue_t;
 
   typedef struct packed {
@@ -315,7 +315,7 @@ module dy_rdo_load
   index_t          side_last_q;
   index_t          side_strip_q;
   dy_log2n_t       side_log2n_q;
-  logic      [3:0] side_slot_q;
+  dy_side_slot_t   side_slot_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -10,7 +10,7 @@ module dy_rdo_out
     parameter  int unsigned MaxLog2n      = 5,
     parameter  int unsigned SideDepth     = 64,
     parameter  int unsigned T2Slots       = 2,
-    parameter  int unsigned FreeWidth     = 5,
+    parameter  int unsigned NumEntries    = 8,
     localparam int unsigned BitDepth      = Cfg.BitDepth,
     localparam int unsigned MaxN          = 1 << MaxLog2n,
     localparam int unsigned MaxBlocks     = MaxN / 4,
@@ -44,14 +44,11 @@ module dy_rdo_out
     output logic                                   half_free_o,
     output logic [   SlotWidth-1:0]                half_free_half_o,
 
-    input  logic         [FreeWidth-1:0] data_free_i,
-    output logic                         data_valid_o,
-    output dy_rdo_data_t                 data_o,
-    output logic                         data_tu_end_o,
+    output logic         data_valid_o,
+    output dy_rdo_data_t data_o,
 
-    input  logic        [FreeWidth-1:0] rsp_free_i,
-    output logic                        rsp_valid_o,
-    output dy_rdo_rsp_t                 rsp_o
+    output logic        rsp_valid_o,
+    output dy_rdo_rsp_t rsp_o
 );
 
   localparam int unsigned IndexWidth = (MaxBlocks > 1) ? $clog2(MaxBlocks) : 1;
@@ -60,7 +57,6 @@ module dy_rdo_out
   localparam int unsigned DelayOut = MaxBlocks + XformLatency;
   localparam int unsigned PushDelay = DelayOut + 2;
   localparam int unsigned SlotStages = PushDelay + 5;
-  localparam int unsigned NumEntries = 8;
   localparam int unsigned EntryWidth = $clog2(NumEntries);
   localparam int unsigned ReconWidth = 18;
   localparam int unsigned SquareWidth = 2 * BitDepth + 2;
@@ -71,12 +67,10 @@ module dy_rdo_out
 
   typedef struct packed {
     logic                  valid;
-    logic                  is_coef;
     beat_t                 beat;
     logic [EntryWidth-1:0] entry;
-    logic                  first;       // first recon beat of the TU
-    logic                  recon_last;
-    logic                  tu_end;
+    logic                  first;
+    logic                  last;
   } slot_t;
 
   typedef struct packed {
@@ -92,7 +86,6 @@ module dy_rdo_out
   dy_rdo_rate_t                  entry_rate_q      [NumEntries];
   logic         [ SlotWidth-1:0] entry_half_q      [NumEntries];
   logic         [EntryWidth-1:0] entry_wr_q;
-  logic         [  EntryWidth:0] pending_q;
   logic                          rsp_push;
   logic         [NumEntries-1:0] entry_live_q;
   logic         [NumEntries-1:0] entry_rsp_done_q;
@@ -106,34 +99,23 @@ module dy_rdo_out
   // ===========================================================================
 
   logic                          busy_q;
-  logic                          coef_phase_q;
   index_t                        strip_q;
   index_t                        block_q;
-  beat_t                         beat_q;
   logic         [EntryWidth-1:0] entry_q;
   dy_log2n_t                     log2n_q;
   index_t                        block_last;
-  beat_t                         beat_last;
-  logic         [   FreeWidth:0] inflight_q;
-  logic                          strip_room;
-  logic                          beat_room;
-  logic                          issue;
   logic                          issue_recon;
-  logic                          issue_coef;
   logic                          seq_last;
   slot_t                         slot_in;
   slot_t                         slot_q            [SlotStages];
 
   assign block_last  = index_t'((1 << (log2n_q - 2)) - 1);
-  assign beat_last   = beat_t'((1 << (2 * (log2n_q - 2))) - 1);
-  assign strip_room  = ({1'b0, data_free_i} >= inflight_q + (FreeWidth + 1)'(block_last) + 1'b1);
-  assign beat_room   = ({1'b0, data_free_i} > inflight_q);
 
-  // Recon strips go out whole, so the row transform never waits
-  assign issue_recon = busy_q && !coef_phase_q && (block_q != '0 || strip_room);
-  assign issue_coef  = busy_q && coef_phase_q && beat_room;
-  assign issue       = issue_recon || issue_coef;
-  assign seq_last    = issue_coef && beat_q == beat_last;
+  // Recon beat b and coefficient beat b issue together, so a TU leaves at
+  // one beat of each per cycle and the port never pushes back.
+  assign issue_recon = busy_q;
+  assign seq_last    = issue_recon && strip_q == block_last && block_q == block_last;
+
   // A smaller TU right after a larger one would load the transform before it
   // has drained its previous strip, so it waits out the difference.
   logic [IndexWidth+1:0] gap_needed;
@@ -159,33 +141,25 @@ module dy_rdo_out
     end
   end
 
-  assign ready_o     = (!busy_q || seq_last) && gap_ok && !entry_live_q[entry_wr_q] &&
-                       ({1'b0, rsp_free_i} > (FreeWidth + 1)'(pending_q));
+  assign ready_o     = (!busy_q || seq_last) && gap_ok && !entry_live_q[entry_wr_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      busy_q       <= 1'b0;
-      coef_phase_q <= 1'b0;
-      strip_q      <= '0;
-      block_q      <= '0;
-      beat_q       <= '0;
-      entry_q      <= '0;
+      busy_q  <= 1'b0;
+      strip_q <= '0;
+      block_q <= '0;
+      entry_q <= '0;
     end else if (start_i) begin
-      busy_q       <= 1'b1;
-      coef_phase_q <= 1'b0;
-      strip_q      <= '0;
-      block_q      <= '0;
-      beat_q       <= '0;
-      entry_q      <= entry_wr_q;
+      busy_q  <= 1'b1;
+      strip_q <= '0;
+      block_q <= '0;
+      entry_q <= entry_wr_q;
     end else if (issue_recon) begin
+      busy_q  <= !seq_last;
       block_q <= (block_q == block_last) ? '0 : block_q + 1'b1;
       if (block_q == block_last) begin
-        strip_q      <= strip_q + 1'b1;
-        coef_phase_q <= (strip_q == block_last);
+        strip_q <= strip_q + 1'b1;
       end
-    end else if (issue_coef) begin
-      beat_q <= beat_q + 1'b1;
-      busy_q <= !seq_last;
     end
   end
 
@@ -210,7 +184,6 @@ module dy_rdo_out
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       entry_wr_q        <= '0;
-      pending_q         <= '0;
       entry_live_q      <= '0;
       entry_rsp_done_q  <= '0;
       entry_data_done_q <= '0;
@@ -218,7 +191,6 @@ module dy_rdo_out
       if (start_i) begin
         entry_wr_q <= entry_wr_q + 1'b1;
       end
-      pending_q <= pending_q + (EntryWidth + 1)'(start_i) - (EntryWidth + 1)'(rsp_push);
       for (int idx = 0; idx < NumEntries; idx++) begin
         if (start_i && entry_wr_q == EntryWidth'(idx)) begin
           entry_live_q[idx]      <= 1'b1;
@@ -252,13 +224,11 @@ module dy_rdo_out
                                  int'(block_q));
 
   assign slot_in = '{
-          valid: issue,
-          is_coef: issue_coef,
-          beat: issue_coef ? beat_q : beat_t'((int'(strip_q) << (log2n_q - 2)) + int'(block_q)),
+          valid: issue_recon,
+          beat: beat_t'((int'(strip_q) << (log2n_q - 2)) + int'(block_q)),
           entry: entry_q,
           first: issue_recon && strip_q == '0 && block_q == '0,
-          recon_last: issue_recon && strip_q == block_last && block_q == block_last,
-          tu_end: seq_last
+          last: seq_last
       };
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -266,14 +236,11 @@ module dy_rdo_out
       for (int stage = 0; stage < SlotStages; stage++) begin
         slot_q[stage] <= '0;
       end
-      inflight_q <= '0;
     end else begin
       slot_q[0] <= slot_in;
       for (int stage = 1; stage < SlotStages; stage++) begin
         slot_q[stage] <= slot_q[stage-1];
       end
-      inflight_q <= inflight_q + (FreeWidth + 1)'(issue) -
-                    (FreeWidth + 1)'(slot_q[PushDelay-1].valid);
     end
   end
 
@@ -389,10 +356,10 @@ module dy_rdo_out
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign side_slot = slot_q[DelayOut-2];
-  assign side_re_o = side_slot.valid && !side_slot.is_coef;
+  assign side_re_o = side_slot.valid;
   assign side_raddr_o = SideAddrWidth'(int'(entry_job_q[side_slot.entry].side_slot) * HalfDepth +
                                        int'(side_slot.beat));
-  assign side_free_o = side_re_o && side_slot.recon_last;
+  assign side_free_o = side_re_o && side_slot.last;
 
   assign coef_slot = slot_q[DelayOut-1];
 
@@ -401,13 +368,13 @@ module dy_rdo_out
     logic [2:0] width_log2;
     width_log2 = 3'(entry_job_q[coef_slot.entry].log2n - 4'd2);
     block_raster = ScanFwd[width_log2][entry_job_q[coef_slot.entry].scan_idx][coef_slot.beat];
-    coef_re_o = coef_slot.valid && coef_slot.is_coef;
+    coef_re_o = coef_slot.valid;
     coef_raddr_o = BufAddrWidth'(int'(entry_half_q[coef_slot.entry]) * HalfDepth +
                                  (int'(block_raster) >> width_log2) * MaxBlocks +
                                  (int'(block_raster) & ((1 << width_log2) - 1)));
   end
 
-  assign half_free_o      = coef_re_o && coef_slot.tu_end;
+  assign half_free_o      = coef_re_o && coef_slot.last;
   assign half_free_half_o = entry_half_q[coef_slot.entry];
 
   // ===========================================================================
@@ -457,7 +424,6 @@ module dy_rdo_out
 
   always_comb begin
     data_valid_o    = push_slot.valid;
-    data_tu_end_o   = push_slot.tu_end;
     data_o.tile     = entry_job_q[push_slot.entry].req.tile;
     data_o.plane    = entry_job_q[push_slot.entry].req.plane;
     data_o.level    = entry_job_q[push_slot.entry].req.level;
@@ -465,10 +431,11 @@ module dy_rdo_out
     data_o.y4       = entry_job_q[push_slot.entry].req.y4;
     data_o.rdo_cand = entry_job_q[push_slot.entry].req.rdo_cand;
     data_o.epoch    = entry_job_q[push_slot.entry].req.epoch;
-    data_o.is_coef  = push_slot.is_coef;
     data_o.beat     = push_slot.beat;
     for (int idx = 0; idx < LaneSamples; idx++) begin
-      data_o.data[idx] = push_slot.is_coef ? coef_beat_q[idx] : CoefWidth'(recon_q[idx]);
+      data_o.recon[idx]               = '0;
+      data_o.recon[idx][BitDepth-1:0] = recon_q[idx];
+      data_o.coef[idx]  = coef_beat_q[idx];
     end
   end
 
@@ -509,10 +476,10 @@ module dy_rdo_out
   assign sse_total = (beat_slot.first ? '0 : sse_acc_q) + beat_sse_q;
 
   always_ff @(posedge clk_i) begin
-    if (beat_slot.valid && !beat_slot.is_coef) begin
+    if (beat_slot.valid) begin
       sse_acc_q <= sse_total;
     end
-    if (beat_slot.valid && beat_slot.recon_last) begin
+    if (beat_slot.valid && beat_slot.last) begin
       sse_final_q <= sse_total;
     end
   end
@@ -537,10 +504,10 @@ module dy_rdo_out
     rsp_o.cbf      = final_rate.cbf;
   end
 
-  assign rsp_valid_o = final_slot.valid && final_slot.recon_last;
+  assign rsp_valid_o = final_slot.valid && final_slot.last;
   assign rsp_entry = final_slot.entry;
 
-  assign data_end = push_slot.valid && push_slot.tu_end;
+  assign data_end = push_slot.valid && push_slot.last;
   assign data_entry = push_slot.entry;
 
   assign rsp_push = rsp_valid_o;
@@ -548,11 +515,9 @@ module dy_rdo_out
 `ifndef SYNTHESIS
   a_start_when_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> ready_o);
-  a_push_has_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) data_valid_o |-> data_free_i != '0);
   a_recon_aligned :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                                        sum_slot.valid && !sum_slot.is_coef |->
+                                        sum_slot.valid |->
                                         $past(
       row_valid && row_delay == 0
   ) || $past(

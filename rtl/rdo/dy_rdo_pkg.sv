@@ -19,6 +19,7 @@ package dy_rdo_pkg;
   typedef logic [3:0] dy_log2n_t;
   typedef logic [1:0] dy_scan_idx_t;
   typedef logic [3:0] dy_shift_t;
+  typedef logic [4:0] dy_side_slot_t;
 
   // Job as it travels through one lane
   typedef struct packed {
@@ -26,7 +27,7 @@ package dy_rdo_pkg;
     dy_log2n_t    log2n;
     logic         dst;
     dy_scan_idx_t scan_idx;
-    logic [3:0]   side_slot;
+    dy_side_slot_t side_slot;
   } dy_rdo_job_t;
 
   // Rate and cost terms of a finished TU

@@ -38,10 +38,10 @@ module dy_unit_rdo_tb;
   logic             [1:0] orig_req_valid;
   dy_rdo_orig_req_t [1:0] orig_req;
   dy_rdo_orig_rsp_t [1:0] orig_rsp;
-  logic                   data_valid;
-  dy_rdo_data_t           data;
-  logic                   rsp_valid;
-  dy_rdo_rsp_t            rsp;
+  logic             [1:0] data_valid;
+  dy_rdo_data_t     [1:0] data;
+  logic             [1:0] rsp_valid;
+  dy_rdo_rsp_t      [1:0] rsp;
 
   dy_rdo #(
       .Cfg(Cfg)
@@ -122,9 +122,9 @@ module dy_unit_rdo_tb;
     longint          cost;
     bit              cbf;
     longint unsigned issued;
+    longint unsigned last_beat;
     bit              recon_seen[64];
-    bit              coef_seen[64];
-    int              coef_beats;
+    int              beats_seen;
   } expect_t;
 
   expect_t         pending       [$];
@@ -132,6 +132,10 @@ module dy_unit_rdo_tb;
   longint unsigned last_progress;
   int              checked;
   int              lane_latency  [2] [$];  // small and large lanes
+  int              beat_latency  [2] [$];  // to the last data beat
+  longint unsigned lane_first    [2];      // first and last beat of a window
+  longint unsigned lane_last     [2];
+  int              lane_beats    [2];
 
   always_ff @(posedge clk) cycle <= cycle + 1;
 
@@ -152,72 +156,77 @@ module dy_unit_rdo_tb;
 
   function automatic void fail(string text);
     errors++;
-    if (errors <= 20) $display("ERROR: %s", text);
+    if (errors <= 200) $display("ERROR: %s", text);
   endfunction
 
-  // Data beats: recon samples 16*beat to 16*beat+15 in raster order, levels
-  // at scan positions 16*beat to 16*beat+15
-  function automatic void take_data();
+  // Data beats: recon samples 16*beat to 16*beat+15 in raster order and
+  // levels at scan positions 16*beat to 16*beat+15, both in one beat
+  function automatic void take_data(int lane, dy_rdo_data_t beat);
     int index;
     int position;
     begin
       last_progress = cycle;
-      index = find(data.tile, data.plane, data.level, data.x4, data.y4, data.rdo_cand, data.epoch);
+      if (lane_beats[lane] == 0) lane_first[lane] = cycle;
+      lane_last[lane] = cycle;
+      lane_beats[lane]++;
+      index = find(beat.tile, beat.plane, beat.level, beat.x4, beat.y4, beat.rdo_cand, beat.epoch);
       if (index < 0) begin
         fail($sformatf(
              "data beat with no matching request (tile %0d plane %0d level %0d at %0d,%0d)",
-             data.tile,
-             data.plane,
-             data.level,
-             data.x4,
-             data.y4
+             beat.tile,
+             beat.plane,
+             beat.level,
+             beat.x4,
+             beat.y4
              ));
-      end else if (int'(data.beat) * 16 >= pending[index].n * pending[index].n) begin
+      end else if (is_large(pending[index].request) != (lane == 1)) begin
+        fail($sformatf("%0dx%0d beat on the wrong lane port", pending[index].n, pending[index].n));
+      end else if (int'(beat.beat) * 16 >= pending[index].n * pending[index].n) begin
         fail($sformatf(
-             "data beat %0d beyond a %0dx%0d TU", data.beat, pending[index].n, pending[index].n));
+             "data beat %0d beyond a %0dx%0d TU", beat.beat, pending[index].n, pending[index].n));
       end else begin
         for (int i = 0; i < LaneSamples; i++) begin
-          position = 16 * int'(data.beat) + i;
-          if (data.is_coef) begin
-            if ($signed(data.data[i]) != pending[index].scanned[position]) begin
-              fail($sformatf(
-                   "%0dx%0d QP' %0d: level at scan position %0d is %0d, expected %0d",
-                   pending[index].n,
-                   pending[index].n,
-                   pending[index].request.qp_prime,
-                   position,
-                   int'($signed(
-                       data.data[i]
-                   )),
-                   pending[index].scanned[position]
-                   ));
-              break;
-            end
-          end else if (int'(data.data[i]) != pending[index].recon[position]) begin
+          position = 16 * int'(beat.beat) + i;
+          if ($signed(beat.coef[i]) != pending[index].scanned[position]) begin
             fail($sformatf(
-                 "%0dx%0d QP' %0d: recon sample %0d is %0d, expected %0d",
+                 "%0d: tile %0d at (%0d,%0d) %0dx%0d QP' %0d: level at scan position %0d is %0d, expected %0d",
+                 cycle, beat.tile, 4 * beat.x4, 4 * beat.y4,
                  pending[index].n,
                  pending[index].n,
                  pending[index].request.qp_prime,
                  position,
-                 data.data[i],
+                 int'($signed(
+                     beat.coef[i]
+                 )),
+                 pending[index].scanned[position]
+                 ));
+            break;
+          end
+          if (int'(beat.recon[i]) != pending[index].recon[position]) begin
+            fail($sformatf(
+                 "%0d: tile %0d at (%0d,%0d) %0dx%0d QP' %0d: recon sample %0d is %0d, expected %0d",
+                 cycle, beat.tile, 4 * beat.x4, 4 * beat.y4,
+                 pending[index].n,
+                 pending[index].n,
+                 pending[index].request.qp_prime,
+                 position,
+                 beat.recon[i],
                  pending[index].recon[position]
                  ));
             break;
           end
         end
-        if (data.is_coef) begin
-          pending[index].coef_seen[data.beat] = 1;
-          pending[index].coef_beats++;
-        end else begin
-          pending[index].recon_seen[data.beat] = 1;
+        if (pending[index].recon_seen[beat.beat]) begin
+          fail($sformatf("%0dx%0d: beat %0d twice", pending[index].n, pending[index].n, beat.beat));
         end
+        pending[index].recon_seen[beat.beat] = 1;
+        pending[index].beats_seen++;
+        pending[index].last_beat = cycle;
       end
     end
   endfunction
 
-
-  function automatic void take_rsp();
+  function automatic void take_rsp(int lane, dy_rdo_rsp_t rsp);
     int      index;
     expect_t entry;
     int      beats;
@@ -230,6 +239,7 @@ module dy_unit_rdo_tb;
         entry = pending[index];
         pending.delete(index);
         checked++;
+        if (is_large(entry.request) != (lane == 1)) fail("response on the wrong lane port");
         beats = entry.n * entry.n / 16;
         if (rsp.sse != dy_sse_t'(entry.sse) || rsp.bits != dy_bits_t'(entry.bits)
             || rsp.cost != dy_cost_t'(entry.cost) || rsp.cbf != entry.cbf) begin
@@ -255,26 +265,25 @@ module dy_unit_rdo_tb;
         end
         for (int b = 0; b < beats; b++) begin
           if (!entry.recon_seen[b]) begin
-            fail($sformatf(
-                 "%0dx%0d: recon beat %0d missing before the response", entry.n, entry.n, b));
-            break;
-          end
-          if (entry.cbf && !entry.coef_seen[b]) begin
-            fail($sformatf(
-                 "%0dx%0d: coefficient beat %0d missing before the response", entry.n, entry.n, b));
+            fail($sformatf("%0dx%0d: beat %0d missing before the response", entry.n, entry.n, b));
             break;
           end
         end
-        if (entry.coef_beats > beats) fail("more coefficient beats than the TU holds");
-        lane_latency[is_large(entry.request)?1 : 0].push_back(int'(cycle - entry.issued));
+        if (entry.beats_seen > beats) fail("more beats than the TU holds");
+        lane_latency[lane].push_back(int'(cycle - entry.issued));
+        beat_latency[lane].push_back(int'(entry.last_beat - entry.issued));
       end
     end
   endfunction
 
-  // Beats before the response of the same cycle
+  // Beats before the responses of the same cycle
   always @(posedge clk) begin
-    if (rst_n && data_valid) take_data();
-    if (rst_n && rsp_valid) take_rsp();
+    for (int lane = 0; lane < 2; lane++) begin
+      if (rst_n && data_valid[lane]) take_data(lane, data[lane]);
+    end
+    for (int lane = 0; lane < 2; lane++) begin
+      if (rst_n && rsp_valid[lane]) take_rsp(lane, rsp[lane]);
+    end
   end
 
   function automatic bit is_large(dy_rdo_req_t request);
@@ -307,7 +316,10 @@ module dy_unit_rdo_tb;
       end
       @(posedge clk);
     end
+    // Valid drops for a cycle, because Verilator may not keep the order of
+    // this write and the first one of the next call in the same time step
     pred_wr_valid <= 1'b0;
+    @(posedge clk);
   endtask
 
   // Orig and pred of one TU, with amplitude chosen to reach every magnitude
@@ -365,32 +377,24 @@ module dy_unit_rdo_tb;
     return 0;
   endfunction
 
-  // One request with its expected results. Returns after the request is
-  // accepted.
-  task automatic issue(dy_tile_t tile, dy_plane_e plane, int n, int qp_prime, int amplitude,
-                       logic cand, dy_epoch_t epoch, output longint unsigned accepted);
-    expect_t       entry;
+  // Prediction, original and expected results of one TU at (x0, y0)
+  task automatic prepare(dy_tile_t tile, dy_plane_e plane, int n, int x0, int y0, int qp_prime,
+                         int amplitude, dy_cand_idx_t slot, logic cand, dy_epoch_t epoch,
+                         output expect_t entry);
     dy_model_blk_t orig;
     dy_level_t     level;
-    int            side;
-    int            x0;
-    int            y0;
     int            mode;
     int            nonzero;
     int            tu_bits;
     int            mode_bits;
     int            lambda;
 
-    level = dy_level_t'(dy_model_lib::log2_size(n) - 2);
-    side  = plane == PlaneY ? 64 : 32;
-    x0    = n * $urandom_range(side / n - 1);
-    y0    = n * $urandom_range(side / n - 1);
-    mode  = $urandom_range(34);
+    level     = dy_level_t'(dy_model_lib::log2_size(n) - 2);
+    mode      = $urandom_range(34);
     mode_bits = $urandom_range(200);
     lambda    = $urandom_range(1 << 20);
-    if (conflicts(tile, plane, level, n, x0, y0, cand)) drain();
     fill_block(tile, plane, n, x0, y0, amplitude, orig);
-    write_pred(tile, plane, level, n, dy_cand_idx_t'(cand));
+    write_pred(tile, plane, level, n, slot);
 
     entry.request           = '0;
     entry.request.tile      = tile;
@@ -398,7 +402,7 @@ module dy_unit_rdo_tb;
     entry.request.level     = level;
     entry.request.x4        = dy_pos_t'(x0 / 4);
     entry.request.y4        = dy_pos_t'(y0 / 4);
-    entry.request.pred_slot = dy_cand_idx_t'(cand);
+    entry.request.pred_slot = slot;
     entry.request.rdo_cand  = cand;
     entry.request.mode      = dy_mode_t'(mode);
     entry.request.qp_prime  = dy_qp_prime_t'(qp_prime);
@@ -412,12 +416,14 @@ module dy_unit_rdo_tb;
     entry.bits = dy_model_lib::saturate_bits(longint'(tu_bits) + mode_bits);
     entry.cost = dy_model_lib::rd_cost(entry.sse, lambda, entry.bits);
     entry.cbf  = nonzero != 0;
-    foreach (entry.recon_seen[i]) begin
-      entry.recon_seen[i] = 0;
-      entry.coef_seen[i]  = 0;
-    end
-    entry.coef_beats = 0;
+    foreach (entry.recon_seen[i]) entry.recon_seen[i] = 0;
+    entry.beats_seen = 0;
+    entry.last_beat  = 0;
+  endtask
 
+  // Request of a prepared TU. Returns after it is accepted, with valid still
+  // high, so that requests can follow back to back.
+  task automatic send(expect_t entry, output longint unsigned accepted);
     req_valid <= 1'b1;
     req       <= entry.request;
     do @(posedge clk); while (!req_ready);
@@ -425,9 +431,30 @@ module dy_unit_rdo_tb;
     entry.issued = cycle;
     if (verbose) begin
       $display("%0d: request tile %0d plane %0d %0dx%0d at (%0d,%0d) QP' %0d slot %0d epoch %0d",
-               cycle, tile, plane, n, n, x0, y0, qp_prime, cand, epoch);
+               cycle, entry.request.tile, entry.request.plane, entry.n, entry.n,
+               4 * entry.request.x4, 4 * entry.request.y4, entry.request.qp_prime,
+               entry.request.pred_slot, entry.request.epoch);
     end
     pending.push_back(entry);
+  endtask
+
+  // One request at a random place, waiting for any TU that holds its slot
+  // or area
+  task automatic issue(dy_tile_t tile, dy_plane_e plane, int n, int qp_prime, int amplitude,
+                       logic cand, dy_epoch_t epoch, output longint unsigned accepted);
+    expect_t   entry;
+    dy_level_t level;
+    int        side;
+    int        x0;
+    int        y0;
+
+    level = dy_level_t'(dy_model_lib::log2_size(n) - 2);
+    side  = plane == PlaneY ? 64 : 32;
+    x0    = n * $urandom_range(side / n - 1);
+    y0    = n * $urandom_range(side / n - 1);
+    if (conflicts(tile, plane, level, n, x0, y0, cand)) drain();
+    prepare(tile, plane, n, x0, y0, qp_prime, amplitude, dy_cand_idx_t'(cand), cand, epoch, entry);
+    send(entry, accepted);
     req_valid <= 1'b0;
   endtask
 
@@ -494,9 +521,12 @@ module dy_unit_rdo_tb;
     for (int round = 0; round < 8; round++) begin
       lane_latency[0].delete();
       lane_latency[1].delete();
+      beat_latency[0].delete();
       issue(dy_tile_t'(round % 4), PlaneY, 4, 30, 40, 1'b0, 2'd0, accepted);
       drain();
       alone = lane_latency[0][0];
+      $display("dr10: 4x4 alone, last beat after %0d cycles, response after %0d cycles",
+               beat_latency[0][0], alone);
 
       lane_latency[0].delete();
       issue(dy_tile_t'((round + 1) % 4), PlaneY, 32, 30, 200, 1'b0, 2'd1, accepted);
@@ -509,6 +539,85 @@ module dy_unit_rdo_tb;
       if (behind < 0 || behind > alone + Dr10Margin) begin
         fail($sformatf("4x4 behind a 32x32 took %0d cycles, alone %0d", behind, alone));
       end
+    end
+  endtask
+
+  // Both lanes at once, each fed back to back from predictions written
+  // ahead: four luma 32x32 TUs in the large lane (256 beats) and, once its
+  // first beat is out, 32 luma 8x8 TUs in the small lane (128 beats). Each
+  // lane must deliver one beat (16 recon samples and 16 levels) in every
+  // cycle from its first beat to its last, and the small lane's beats must
+  // all fall while the large lane delivers.
+  task automatic full_rate();
+    expect_t         large_tus[$];
+    expect_t         small_tus[$];
+    expect_t         entry;
+    longint unsigned accepted;
+    int              qp_prime;
+    int              expected[2] = '{128, 256};
+    for (int round = 0; round < 4; round++) begin
+      large_tus.delete();
+      small_tus.delete();
+      qp_prime = $urandom_range(51 + QpBdOffset);
+      for (int t = 0; t < 4; t++) begin
+        prepare(dy_tile_t'(t), PlaneY, 32, 32, 0, qp_prime, 200, '0, 1'b0, dy_epoch_t'(round),
+                entry);
+        large_tus.push_back(entry);
+      end
+      for (int k = 0; k < 32; k++) begin
+        prepare(dy_tile_t'(k % 4), PlaneY, 8, 8 * ((k / 4) % 4), 8 * (k / 16), qp_prime, 60,
+                dy_cand_idx_t'(k / 4), 1'(k / 4), dy_epoch_t'(round), entry);
+        small_tus.push_back(entry);
+      end
+      lane_beats = '{0, 0};
+      foreach (large_tus[i]) send(large_tus[i], accepted);
+      req_valid <= 1'b0;
+      wait (lane_beats[1] != 0);
+      foreach (small_tus[i]) send(small_tus[i], accepted);
+      req_valid <= 1'b0;
+      drain();
+      for (int lane = 0; lane < 2; lane++) begin
+        $display("full_rate: lane %0d, %0d beats from cycle %0d to %0d", lane, lane_beats[lane],
+                 lane_first[lane], lane_last[lane]);
+        if (lane_beats[lane] != expected[lane]
+            || lane_last[lane] - lane_first[lane] + 1 != expected[lane]) begin
+          fail($sformatf("lane %0d delivered %0d beats in %0d cycles", lane, lane_beats[lane],
+                         lane_last[lane] - lane_first[lane] + 1));
+        end
+      end
+      if (lane_first[0] < lane_first[1] || lane_last[0] > lane_last[1]) begin
+        fail("the small lane did not deliver while the large lane did");
+      end
+    end
+  endtask
+
+  // The large lane starts a smaller TU right behind a larger one: luma 16x16
+  // and chroma 8x8 behind a luma 32x32, chroma 8x8 behind a luma 16x16
+  task automatic behind();
+    expect_t         batch[$];
+    expect_t         entry;
+    longint unsigned accepted;
+    int              qp_prime;
+    for (int round = 0; round < 8; round++) begin
+      batch.delete();
+      qp_prime = $urandom_range(51 + QpBdOffset);
+      prepare(dy_tile_t'(round % 4), PlaneY, 32, 0, 32, qp_prime, 200, '0, 1'b0, 2'd0, entry);
+      batch.push_back(entry);
+      prepare(dy_tile_t'(round % 4), PlaneY, 16, 32, 0, qp_prime, 200,
+              dy_cand_idx_t'(Cfg.NumRdoCand - 1), 1'b1, 2'd1, entry);
+      batch.push_back(entry);
+      prepare(dy_tile_t'((round + 1) % 4), PlaneCb, 8, 8, 0, qp_prime, 100, '0, 1'b0, 2'd2,
+              entry);
+      batch.push_back(entry);
+      prepare(dy_tile_t'((round + 2) % 4), PlaneY, 32, 32, 32, qp_prime, 200, '0, 1'b0, 2'd3,
+              entry);
+      batch.push_back(entry);
+      prepare(dy_tile_t'((round + 2) % 4), PlaneCr, 8, 0, 8, qp_prime, 100, 3'd1, 1'b1, 2'd0,
+              entry);
+      batch.push_back(entry);
+      foreach (batch[i]) send(batch[i], accepted);
+      req_valid <= 1'b0;
+      drain();
     end
   endtask
 
@@ -553,6 +662,8 @@ module dy_unit_rdo_tb;
       "sweep", "sweep_heavy": sweep(1'b0);
       "sweep_serial":         sweep(1'b1);
       "dr10":                 dr10();
+      "full_rate":            full_rate();
+      "behind":               behind();
       default:                fail({"unknown test ", test});
     endcase
 
