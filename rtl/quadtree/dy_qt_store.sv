@@ -192,11 +192,11 @@ module dy_qt_store
   // Held set writes
   // ===========================================================================
 
-  logic       [RdoLanes-1:0][ NumBanks-1:0] lane_we;
-  held_addr_t [RdoLanes-1:0][ NumBanks-1:0] lane_waddr;
-  quad_t      [RdoLanes-1:0][ NumBanks-1:0] lane_wdata;
-  logic       [RdoLanes-1:0][          1:0] lane_group;
-  held_addr_t [RdoLanes-1:0]                lane_coef_waddr;
+  logic       [RdoLanes-1:0][NumBanks-1:0] lane_we;
+  held_addr_t [RdoLanes-1:0][NumBanks-1:0] lane_waddr;
+  quad_t      [RdoLanes-1:0][NumBanks-1:0] lane_wdata;
+  logic       [RdoLanes-1:0][         1:0] lane_group;
+  held_addr_t [RdoLanes-1:0]               lane_coef_waddr;
 
   always_comb begin
     logic [7:0] rq;
@@ -259,8 +259,8 @@ module dy_qt_store
 
   // Bottom row and right column samples carried by one recon beat
   always_comb begin
-    logic       [          4:0] row;
-    logic       [          5:0] beat;
+    logic       [            4:0] row;
+    logic       [            5:0] beat;
     dy_sample_t [LaneSamples-1:0] beat_val;
     bottom_we  = '0;
     bottom_val = '0;
@@ -573,10 +573,10 @@ module dy_qt_store
   // RAMs
   // ===========================================================================
 
-  quad_t [NumGroups-1:0][NumBanks-1:0] group_rdata;
+  quad_t [NumGroups-1:0][ NumBanks-1:0] group_rdata;
   logic  [NumGroups-1:0][CoefWords-1:0] group_coef_rdata;
-  logic  [         1:0]                 read_group;
-  logic  [         1:0]                 data_group;
+  logic  [          1:0]                read_group;
+  logic  [          1:0]                data_group;
 
   assign read_group = group_of(copy_head.set);
   assign data_group = group_of(wr_set_q);
@@ -660,9 +660,11 @@ module dy_qt_store
       data_we_i[lane] |-> (lane_we[lane] == '1));
 
     a_write_kept :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      data_we_i[lane] |-> set_used(32'(data_set_i[lane]))
-                          && (4 << data_i[lane].level) <= edge_span(32'(data_set_i[lane])));
+    assert property (@(posedge clk_i) disable iff (!rst_ni) data_we_i[lane] |-> set_used(
+        32'(data_set_i[lane])
+    ) && (4 << data_i[lane].level) <= edge_span(
+        32'(data_set_i[lane])
+    ));
   end
 
   // The lanes never meet on one group of RAMs

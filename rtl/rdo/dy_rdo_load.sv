@@ -310,12 +310,12 @@ module dy_rdo_load
   // Raster copy of prediction and original
   // ===========================================================================
 
-  logic            side_busy_q;
-  index_t          side_beat_q;
-  index_t          side_last_q;
-  index_t          side_strip_q;
-  dy_log2n_t       side_log2n_q;
-  dy_side_slot_t   side_slot_q;
+  logic          side_busy_q;
+  index_t        side_beat_q;
+  index_t        side_last_q;
+  index_t        side_strip_q;
+  dy_log2n_t     side_log2n_q;
+  dy_side_slot_t side_slot_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

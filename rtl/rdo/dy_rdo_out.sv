@@ -141,7 +141,7 @@ module dy_rdo_out
     end
   end
 
-  assign ready_o     = (!busy_q || seq_last) && gap_ok && !entry_live_q[entry_wr_q];
+  assign ready_o = (!busy_q || seq_last) && gap_ok && !entry_live_q[entry_wr_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -435,7 +435,7 @@ module dy_rdo_out
     for (int idx = 0; idx < LaneSamples; idx++) begin
       data_o.recon[idx]               = '0;
       data_o.recon[idx][BitDepth-1:0] = recon_q[idx];
-      data_o.coef[idx]  = coef_beat_q[idx];
+      data_o.coef[idx]                = coef_beat_q[idx];
     end
   end
 
@@ -516,9 +516,7 @@ module dy_rdo_out
   a_start_when_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> ready_o);
   a_recon_aligned :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                                        sum_slot.valid |->
-                                        $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sum_slot.valid |-> $past(
       row_valid && row_delay == 0
   ) || $past(
       delay_valid_q[0]

@@ -23,10 +23,10 @@ package dy_rdo_pkg;
 
   // Job as it travels through one lane
   typedef struct packed {
-    dy_rdo_req_t  req;
-    dy_log2n_t    log2n;
-    logic         dst;
-    dy_scan_idx_t scan_idx;
+    dy_rdo_req_t   req;
+    dy_log2n_t     log2n;
+    logic          dst;
+    dy_scan_idx_t  scan_idx;
     dy_side_slot_t side_slot;
   } dy_rdo_job_t;
 

@@ -127,15 +127,15 @@ module dy_unit_rdo_tb;
     int              beats_seen;
   } expect_t;
 
-  expect_t         pending       [$];
+  expect_t pending[$];
   longint unsigned cycle;
   longint unsigned last_progress;
-  int              checked;
-  int              lane_latency  [2] [$];  // small and large lanes
-  int              beat_latency  [2] [$];  // to the last data beat
-  longint unsigned lane_first    [2];      // first and last beat of a window
-  longint unsigned lane_last     [2];
-  int              lane_beats    [2];
+  int checked;
+  int lane_latency[2][$];  // small and large lanes
+  int beat_latency[2][$];  // to the last data beat
+  longint unsigned lane_first[2];  // first and last beat of a window
+  longint unsigned lane_last[2];
+  int lane_beats[2];
 
   always_ff @(posedge clk) cycle <= cycle + 1;
 
@@ -190,7 +190,10 @@ module dy_unit_rdo_tb;
           if ($signed(beat.coef[i]) != pending[index].scanned[position]) begin
             fail($sformatf(
                  "%0d: tile %0d at (%0d,%0d) %0dx%0d QP' %0d: level at scan position %0d is %0d, expected %0d",
-                 cycle, beat.tile, 4 * beat.x4, 4 * beat.y4,
+                 cycle,
+                 beat.tile,
+                 4 * beat.x4,
+                 4 * beat.y4,
                  pending[index].n,
                  pending[index].n,
                  pending[index].request.qp_prime,
@@ -205,7 +208,10 @@ module dy_unit_rdo_tb;
           if (int'(beat.recon[i]) != pending[index].recon[position]) begin
             fail($sformatf(
                  "%0d: tile %0d at (%0d,%0d) %0dx%0d QP' %0d: recon sample %0d is %0d, expected %0d",
-                 cycle, beat.tile, 4 * beat.x4, 4 * beat.y4,
+                 cycle,
+                 beat.tile,
+                 4 * beat.x4,
+                 4 * beat.y4,
                  pending[index].n,
                  pending[index].n,
                  pending[index].request.qp_prime,
@@ -554,7 +560,7 @@ module dy_unit_rdo_tb;
     expect_t         entry;
     longint unsigned accepted;
     int              qp_prime;
-    int              expected[2] = '{128, 256};
+    int              expected [2] = '{128, 256};
     for (int round = 0; round < 4; round++) begin
       large_tus.delete();
       small_tus.delete();
@@ -581,8 +587,12 @@ module dy_unit_rdo_tb;
                  lane_first[lane], lane_last[lane]);
         if (lane_beats[lane] != expected[lane]
             || lane_last[lane] - lane_first[lane] + 1 != expected[lane]) begin
-          fail($sformatf("lane %0d delivered %0d beats in %0d cycles", lane, lane_beats[lane],
-                         lane_last[lane] - lane_first[lane] + 1));
+          fail($sformatf(
+               "lane %0d delivered %0d beats in %0d cycles",
+               lane,
+               lane_beats[lane],
+               lane_last[lane] - lane_first[lane] + 1
+               ));
         end
       end
       if (lane_first[0] < lane_first[1] || lane_last[0] > lane_last[1]) begin
@@ -594,7 +604,7 @@ module dy_unit_rdo_tb;
   // The large lane starts a smaller TU right behind a larger one: luma 16x16
   // and chroma 8x8 behind a luma 32x32, chroma 8x8 behind a luma 16x16
   task automatic behind();
-    expect_t         batch[$];
+    expect_t         batch    [$];
     expect_t         entry;
     longint unsigned accepted;
     int              qp_prime;
@@ -606,8 +616,7 @@ module dy_unit_rdo_tb;
       prepare(dy_tile_t'(round % 4), PlaneY, 16, 32, 0, qp_prime, 200,
               dy_cand_idx_t'(Cfg.NumRdoCand - 1), 1'b1, 2'd1, entry);
       batch.push_back(entry);
-      prepare(dy_tile_t'((round + 1) % 4), PlaneCb, 8, 8, 0, qp_prime, 100, '0, 1'b0, 2'd2,
-              entry);
+      prepare(dy_tile_t'((round + 1) % 4), PlaneCb, 8, 8, 0, qp_prime, 100, '0, 1'b0, 2'd2, entry);
       batch.push_back(entry);
       prepare(dy_tile_t'((round + 2) % 4), PlaneY, 32, 32, 32, qp_prime, 200, '0, 1'b0, 2'd3,
               entry);
