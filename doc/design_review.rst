@@ -112,7 +112,7 @@ The findings are listed in the following table.
        loop by about 236 cycles.
      - Two RDO lanes, small TUs and large TUs, results matched by tag.
      - RDO unit test ``dr10``
-     - passes, but a lone 4×4 takes 57 cycles (known issue)
+     - passes, but a lone 4×4 takes 56 cycles (known issue)
    * - DR-11
      - medium
      - 8×8 unsplit passes in the background class deliver their cost 90 to 170

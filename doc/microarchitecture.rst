@@ -146,12 +146,27 @@ commit.
 
 The RDO datapath has two in-order lanes. The small-TU lane takes luma 4×4
 and 8×8 and chroma 4×4 TUs, and the large-TU lane takes every larger TU.
-Requests share one port and are steered by size. Each lane ends in the
+Requests share one port and are steered by size. A request waits at the
+port while its lane's two-entry queue is full, and holds back any request
+for the other lane behind it. Each lane ends in the
 inverse row transform, which issues one beat per cycle. Every beat
 reads its recon strip and the coefficient block of the same number together,
 so a lane delivers 16 recon samples and 16 levels per cycle. The lanes have
 separate result ports, and the quadtree accepts every beat, so neither lane
 ever waits on the other's results.
+
+Each lane holds a TU in three buffers between its stages, and every buffer
+is divided into slots of the lane's largest TU. The slot counts in the
+following table let a lane run back-to-back TUs of its largest size at one
+beat per cycle, because a slot is held from its first write to its last read.
+
+===================================  ==============  ==============
+Buffer                               Small-TU lane   Large-TU lane
+===================================  ==============  ==============
+first transpose (row transform out)  8              3
+second transpose and levels          16             3
+prediction and original (side)       20             5
+===================================  ==============  ==============
 
 A smaller TU that follows a larger one in the same lane waits until the
 inverse row transform has drained the previous strip. The wait is the
@@ -175,7 +190,8 @@ chroma one CU at a time and every chroma TU of a CU has the same size.
 
 The lone 4×4 latency of the RDO datapath, measured by the RDO unit test
 ``dr10`` (``make test-unit``), is 52 cycles from request to the last data
-beat and 56 cycles to the response.
+beat and 56 cycles to the response. This alone is above the plan's budget of
+40 cycles for the whole 4×4 loop.
 
 5 Storage
 =========
