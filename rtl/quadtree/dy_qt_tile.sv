@@ -52,9 +52,9 @@ module dy_qt_tile
     input  dy_rmd_rsp_t                   rmd_i,
 
     // RDO datapath
-    output logic         rdo_req_valid_o,
-    input  logic         rdo_req_ready_i,
-    output dy_rdo_req_t  rdo_req_o,
+    output logic                        rdo_req_valid_o,
+    input  logic                        rdo_req_ready_i,
+    output dy_rdo_req_t                 rdo_req_o,
     input  logic         [RdoLanes-1:0] rdo_data_valid_i,
     input  dy_rdo_data_t [RdoLanes-1:0] rdo_data_i,
     input  logic         [RdoLanes-1:0] rdo_rsp_valid_i,
@@ -434,12 +434,17 @@ module dy_qt_tile
         if (rdo_data_i[lane].plane == PlaneY) begin
           data_we[lane]  = eng_collect[rdo_data_i[lane].level]
                         && (rdo_data_i[lane].epoch == eng_epoch[rdo_data_i[lane].level]);
-          data_set[lane] = {1'b0, rdo_data_i[lane].level, rdo_data_i[lane].rdo_cand,
-                            eng_bank[rdo_data_i[lane].level]};
+          data_set[lane] = {
+            1'b0,
+            rdo_data_i[lane].level,
+            rdo_data_i[lane].rdo_cand,
+            eng_bank[rdo_data_i[lane].level]
+          };
         end else begin
-          data_we[lane]  = chroma_collect;
-          data_set[lane] = {1'b1, 2'b00, rdo_data_i[lane].rdo_cand,
-                            rdo_data_i[lane].plane == PlaneCr};
+          data_we[lane] = chroma_collect;
+          data_set[lane] = {
+            1'b1, 2'b00, rdo_data_i[lane].rdo_cand, rdo_data_i[lane].plane == PlaneCr
+          };
         end
       end
     end

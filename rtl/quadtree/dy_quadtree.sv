@@ -53,9 +53,9 @@ module dy_quadtree
     input  dy_rmd_rsp_t rmd_i,
 
     // RDO datapath
-    output logic         rdo_req_valid_o,
-    input  logic         rdo_req_ready_i,
-    output dy_rdo_req_t  rdo_req_o,
+    output logic                        rdo_req_valid_o,
+    input  logic                        rdo_req_ready_i,
+    output dy_rdo_req_t                 rdo_req_o,
     input  logic         [RdoLanes-1:0] rdo_data_valid_i,
     input  dy_rdo_data_t [RdoLanes-1:0] rdo_data_i,
     input  logic         [RdoLanes-1:0] rdo_rsp_valid_i,

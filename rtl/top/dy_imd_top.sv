@@ -117,10 +117,10 @@ module dy_imd_top
   logic                                                     rdo_req_valid;
   logic                                                     rdo_req_ready;
   dy_rdo_req_t                                              rdo_req;
-  logic         [RdoLanes-1:0]                              rdo_data_valid;
-  dy_rdo_data_t [RdoLanes-1:0]                              rdo_data;
-  logic         [RdoLanes-1:0]                              rdo_rsp_valid;
-  dy_rdo_rsp_t  [RdoLanes-1:0]                              rdo_rsp;
+  logic              [    RdoLanes-1:0]                     rdo_data_valid;
+  dy_rdo_data_t      [    RdoLanes-1:0]                     rdo_data;
+  logic              [    RdoLanes-1:0]                     rdo_rsp_valid;
+  dy_rdo_rsp_t       [    RdoLanes-1:0]                     rdo_rsp;
 
   // Region hand-off
   logic                                                     out_region_valid;
