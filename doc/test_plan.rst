@@ -265,6 +265,15 @@ slot for all tiles and planes.
 of another tile. The 4×4 behind the 32×32 must return within 8 cycles of its
 latency alone.
 
+``full_rate`` writes the predictions of 32 luma 8×8 TUs and two luma 32×32
+TUs ahead and then sends the requests back to back, so both lanes run at
+once. Each lane must deliver its 128 beats on 128 consecutive cycles on its
+own port, with every beat on the port of its lane. ``behind`` queues a 16×16
+and a chroma 8×8 behind a 32×32 and a chroma 8×8 behind a 16×16 in the
+large-TU lane, so the lane starts a smaller TU right after the last beat of
+a larger one.
+
+
 4.3 Mode Pruner
 ---------------
 
@@ -298,9 +307,8 @@ reset       reset under traffic, ``ctu_ready_o`` low after it, then a whole job
 ==========  ===================================================================
 
 The protocol is taken from the port table and section 2.4 of the
-microarchitecture document. ``make test-unit-pruner`` builds and runs the
-tests in both variants. It is not part of ``make test`` while the design has
-no pruner.
+microarchitecture document. ``make test-unit`` builds and runs them in both
+variants.
 
 4.4 Floating-Point Reference
 ----------------------------
