@@ -224,8 +224,8 @@ the following table for a load in cycle 0.
 Step                                         Cycle
 ===========================================  ===============================
 Engine input, large lane vectors 0 and 1     0
-Engine input, large lane vectors 2 and 3,    1
-small lane all vectors
+Engine input, large lane vectors 2 and 3     1
+Engine input, small lane                     1
 Last engine adder                            MaxLog2n + 2
 Hold valid                                   MaxLog2n + 3 to
                                              MaxLog2n + 2 + N/4
