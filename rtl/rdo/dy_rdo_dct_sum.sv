@@ -25,8 +25,8 @@ module dy_rdo_dct_sum #(
   localparam int unsigned Delay = CombRoot ? 0 : Stages - Levels;
   localparam int unsigned NodeWidth = OutWidth + 1;
 
-  // A node keeps the sign of its left child, so the sum comes out positive
-  // when the first term is
+  // A node keeps the sign of its left child, so the root holds the sum itself
+  // only when the first term is positive
   function automatic logic [Levels:0][Terms-1:0] node_signs();
     logic [Levels:0][Terms-1:0] signs;
     signs    = '0;
