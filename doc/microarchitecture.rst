@@ -277,7 +277,7 @@ Candidate store    ``dy_ram_1r1w``   one array per block size, per tile two
                                      ``dy_prune_modes_t``
 =================  ================  ============================================
 
-5 Predictor Pipeline
+6 Predictor Pipeline
 ====================
 
 The predictor takes one pass at a time from a three-entry context FIFO. The
@@ -316,7 +316,7 @@ The MD store answers in the tap stage, and the originals are delayed to the
 residual stage. The predictor-busy output is high in the index stage of every
 beat, which is the cycle after the beat issues.
 
-6 Mode Pruner
+7 Mode Pruner
 =============
 
 The pruner takes one CTU at a time and walks its in-picture 32×32 regions in
@@ -350,10 +350,10 @@ gradient side waits before it starts a block row in a buffer whose scan has
 not finished. Each scanned block writes one entry of the candidate store,
 and the CTU is finished when the last 32×32 entry is written.
 
-7 RDO Transforms
+8 RDO Transforms
 ================
 
-7.1 Structure
+8.1 Structure
 -------------
 
 Every 1-D transform of an RDO lane is one ``dy_rdo_xform``. It loads a strip
@@ -406,7 +406,7 @@ occupies them for two cycles, so the large lane does not accept a 4-point
 transform, and the assertion ``a_size_in_range`` checks this. The dispatcher
 sends every 4×4 TU to the small lane.
 
-7.2 Constant multiplication
+8.2 Constant multiplication
 ---------------------------
 
 Each constant is split into an odd fundamental and a power of two, and equal
@@ -417,7 +417,7 @@ term ``(x << k) ± x`` shifted left. The first adder level forms each basic
 term that a sample needs once, and the second level adds the lead and tail of
 each fundamental. Both levels are registered.
 
-7.3 Timing
+8.3 Timing
 ----------
 
 Results of all four vectors are captured in a hold register when the last
@@ -444,7 +444,7 @@ Each engine stage holds one carry-propagate adder. The first stage also has
 the input selects, and the stage ahead of the rounding register has the
 output select.
 
-7.4 Cell count
+8.4 Cell count
 --------------
 
 The following table gives the generic cell count of one ``dy_rdo_xform`` for
