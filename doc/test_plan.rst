@@ -162,22 +162,21 @@ modes. ``make test-rdcost`` runs both tests in both variants and prints the
 tables.
 
 The following table gives the summed RD cost above the exhaustive search,
-measured by ``make test-rdcost`` on this tree. The design column is the
-design without pruner modes, bit-exact against the fast model with
-``TbPrunerModes`` at 0. The model column is the fast model with the pruner.
+measured by ``make test-rdcost``. The design column holds the design with its
+pruner, bit-exact against the fast model. The second column is the same fast
+search without pruner modes, as the design was before the pruner was built.
 
 =====  ==============  ==============  ==============  ==============
-QP     8-bit design    8-bit model     10-bit design   10-bit model
+QP     8-bit design    8-bit without   10-bit design   10-bit without
 =====  ==============  ==============  ==============  ==============
-22     30.40 %         5.28 %          26.39 %         4.85 %
-27     28.97 %         4.20 %          24.37 %         3.41 %
-32     29.68 %         2.93 %          28.01 %         2.59 %
-37     31.20 %         3.39 %          30.96 %         2.55 %
+22     5.28 %          30.40 %         4.85 %          26.39 %
+27     4.20 %          28.97 %         3.41 %          24.37 %
+32     2.93 %          29.68 %         2.59 %          28.01 %
+37     3.39 %          31.20 %         2.55 %          30.96 %
 =====  ==============  ==============  ==============  ==============
 
 The sums are dominated by the noise picture, whose fast search is within 2 %
-of the exhaustive search. Single pictures of the model with the pruner are
-further away at QP 22: smptehdbars by 20.56 % (8-bit) and 15.90 % (10-bit),
+of the exhaustive search. Single pictures are further away at QP 22: smptehdbars by 20.56 % (8-bit) and 15.90 % (10-bit),
 testsrc2 by 10.64 % and 9.19 %.
 
 Covergroups (``dv/tb/dy_tb_cov.svh``) are sampled from every syntax record the
