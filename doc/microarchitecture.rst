@@ -61,7 +61,8 @@ lambda table, geometry
 start                         regs             all                one-cycle pulse
 ctu valid and info            fetch            quadtree           level per tile
 ctu release                   quadtree         fetch              pulse per tile
-region ready, release         fetch, quadtree  quadtree, fetch    level, pulse per tile
+region ready, next region     fetch, quadtree  quadtree, fetch    level, level, pulse
+ready, release                                                      per tile
 md (dy_md_req_t)              predictor        fetch              valid/ready, answer
                                                                   two cycles after
                                                                   accept
@@ -96,6 +97,13 @@ The RDO prediction slot of a luma 16×16 or 32×32 candidate is below R, so the
 
 On rdo data, a TU's recon beats come before its coefficient beats, each in beat
 order, and beats of TUs from the two lanes can interleave.
+
+The RDO store keeps two regions per tile. Region ready means the oldest region
+of the tile is in the store and next region ready means the one after it is.
+The quadtree's chroma reads the oldest region while the luma of the next
+region reads the other slot, and a release frees the oldest. A read picks the
+slot by the z-order index of the region that holds the request's block, which
+differs between the two regions a tile holds.
 
 2.3 Ordering rules of the neighbor manager
 ------------------------------------------

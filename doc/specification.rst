@@ -321,6 +321,11 @@ the children's, and the held reconstruction and coefficients are copied into
 the region buffer. No data of a rejected branch reaches a stream or a later
 prediction.
 
+Chroma of a region runs while the luma of the same tile's next region
+proceeds, RDO included, because the RDO store holds both regions. The luma of
+the region after that waits until the chroma has finished and its region has
+left the RDO store.
+
 11 Mode Pruner
 ==============
 

@@ -29,6 +29,7 @@ rtl/quadtree/dy_qt_pu.sv
 rtl/quadtree/dy_qt_region.sv
 rtl/quadtree/dy_qt_store.sv
 rtl/quadtree/dy_qt_tile.sv
+rtl/quadtree/dy_qt_walk.sv
 rtl/quadtree/dy_quadtree.sv
 rtl/rdo/dy_rdo.sv
 rtl/rdo/dy_rdo_beat_fifo.sv

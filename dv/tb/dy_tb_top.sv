@@ -170,6 +170,39 @@ module dy_tb_top;
 `endif
 
   // ===========================================================================
+  // Quadtree monitor
+  // ===========================================================================
+
+  bind dy_imd_top dy_tb_qt_mon #(
+      .NumCand(Cfg.NumRdoCand)
+  ) u_qt_mon (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .start_i        (start),
+      .job_done_i     (job_done),
+      .ctu_start_i    (ctu_start),
+      .ctu_release_i  (ctu_release),
+      .open_fire_i    (open_valid && open_ready),
+      .open_i         (open),
+      .open_done_i    (open_done),
+      .commit_fire_i  (commit_valid && commit_ready),
+      .commit_i       (commit),
+      .pass_fire_i    (pass_valid && pass_ready),
+      .pass_i         (pass),
+      .rmd_valid_i    (rmd_valid),
+      .rmd_i          (rmd),
+      .rdo_req_fire_i (rdo_req_valid && rdo_req_ready),
+      .rdo_req_i      (rdo_req),
+      .rdo_rsp_valid_i(rdo_rsp_valid),
+      .rdo_rsp_i      (rdo_rsp),
+      .pred_busy_i    (pred_busy),
+      .pred_issue_i   (u_pred.issue),
+      .pred_first_i   (u_pred.ctx_pop),
+      .pred_last_i    (u_pred.beat.last),
+      .lane_read_i    (rdo_orig_req_valid)
+  );
+
+  // ===========================================================================
   // Test
   // ===========================================================================
 

@@ -7,4 +7,5 @@ dv/tb/dy_tb_axi_if.sv
 dv/tb/dy_tb_axis_if.sv
 dv/tb/dy_tb_axis_src_if.sv
 dv/tb/dy_tb_pkg.sv
+dv/tb/dy_tb_qt_mon.sv
 dv/tb/dy_tb_top.sv

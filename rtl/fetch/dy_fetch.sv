@@ -26,6 +26,7 @@ module dy_fetch
 
     // Region sequence of the RDO store
     output logic [NumTiles-1:0] orig_region_ready_o,
+    output logic [NumTiles-1:0] orig_next_ready_o,
     input  logic [NumTiles-1:0] orig_region_release_i,
 
     // MD store read
@@ -316,6 +317,38 @@ module dy_fetch
                       && !copied_q[t][src_half_q[t]]
                       && (slot_state_q[t][slot_fill_q[t]] == SlotEmpty);
       orig_region_ready_o[t] = (slot_state_q[t][slot_cur_q[t]] == SlotFull);
+      orig_next_ready_o[t] = (slot_state_q[t][!slot_cur_q[t]] == SlotFull);
+    end
+  end
+
+  // A lane reads the full slot holding the region of its request. The two
+  // live regions of a tile always differ in their z-order index, because only
+  // the picture's last CTU can hold a single region.
+  function automatic logic [1:0] read_region(dy_plane_e plane, logic [1:0] x4_top,
+                                             logic [1:0] y4_top);
+    return (plane == PlaneY) ? {y4_top[1], x4_top[1]} : {y4_top[0], x4_top[0]};
+  endfunction
+
+  logic [NumTiles-1:0][1:0][1:0] slot_region_q;
+  logic [         1:0][1:0]      read_match;
+  logic [         1:0]           read_slot;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_region_q <= '0;
+    end else if (copy_start) begin
+      slot_region_q[copy_tile][slot_fill_q[copy_tile]] <= src_region_q[copy_tile];
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      for (int s = 0; s < 2; s++) begin
+        read_match[p][s] = (slot_state_q[rdo_orig_req_i[p].tile][s] == SlotFull)
+                        && (slot_region_q[rdo_orig_req_i[p].tile][s] == read_region(
+            rdo_orig_req_i[p].plane, rdo_orig_req_i[p].x4[3:2], rdo_orig_req_i[p].y4[3:2]));
+      end
+      read_slot[p] = read_match[p][1];
     end
   end
 
@@ -413,7 +446,7 @@ module dy_fetch
       .width8_i        (half_width8_q),
       .height8_i       (half_height8_q),
       .md_half_i       (cur_half_q),
-      .rdo_slot_i      (slot_cur_q),
+      .rdo_slot_i      (read_slot),
       .md_req_valid_i  (md_req_valid_i),
       .md_req_ready_o  (md_req_ready_o),
       .md_req_i        (md_req_i),
@@ -477,9 +510,12 @@ module dy_fetch
     md_req_valid_i |-> ctu_valid_o[md_req_i.tile]);
 
   for (genvar p = 0; p < 2; p++) begin : g_lane_assert
-    a_rdo_read_current :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rdo_orig_req_valid_i[p] |-> orig_region_ready_o[rdo_orig_req_i[p].tile]);
+    // A read finds its region in exactly one full slot, so no read lands in a
+    // slot that is being refilled or that already holds a later region
+    a_rdo_read_live :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) rdo_orig_req_valid_i[p] |-> $onehot(
+        read_match[p]
+    ));
   end
 `endif
 

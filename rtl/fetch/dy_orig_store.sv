@@ -23,9 +23,9 @@ module dy_orig_store
     input logic [NumTiles-1:0][1:0][3:0] width8_i,
     input logic [NumTiles-1:0][1:0][3:0] height8_i,
 
-    // Current half and current RDO slot of each tile
+    // Current half of each tile and the RDO slot read by each lane
     input logic [NumTiles-1:0] md_half_i,
-    input logic [NumTiles-1:0] rdo_slot_i,
+    input logic [         1:0] rdo_slot_i,
 
     // MD store read
     input  logic       md_req_valid_i,
@@ -427,7 +427,7 @@ module dy_orig_store
     logic      stage_q;
 
     assign raddr = rdo_slot_base(
-        rdo_req_i[p].tile, rdo_slot_i[rdo_req_i[p].tile]
+        rdo_req_i[p].tile, rdo_slot_i[p]
     ) + rdo_addr_t'(rdo_block(
         rdo_req_i[p].plane, rdo_req_i[p].x4[2:0], rdo_req_i[p].y4[2:0]
     ));

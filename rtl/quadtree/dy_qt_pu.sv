@@ -223,8 +223,10 @@ module dy_qt_pu
     rdo_req_o.epoch = epoch_q;
   end
 
+  // A shortlist that finds its gate open skips the gate state
   assign rdo_req_valid_o = !draining_q && (state_q == StRdo);
-  assign bank_claim_o    = !draining_q && (state_q == StGate) && rdo_gate_i;
+  assign bank_claim_o    = !draining_q && rdo_gate_i
+                        && ((state_q == StGate) || ((Level < 2) && rmd_hit));
 
   // ===========================================================================
   // Sequencer
@@ -301,7 +303,11 @@ module dy_qt_pu
             mpm_q        <= rmd_i.mpm;
             slot_q       <= 1'b0;
             strip_q      <= '0;
-            state_q      <= (Level >= 2) ? StPred : StGate;
+            if (Level >= 2) begin
+              state_q <= StPred;
+            end else begin
+              state_q <= rdo_gate_i ? StRdo : StGate;
+            end
           end
         end
 
@@ -420,8 +426,20 @@ module dy_qt_pu
   assign cand_o = pick;
   assign mode_o = mode_sel;
   assign cost_o = cost_q[pick];
-  assign cbf_o = cbf_q[pick];
-  assign done_o = (state_q == StWaitRsp) && (rsp_done_q == '1) && !abort_i && !abort_pend_q;
+  assign cbf_o  = cbf_q[pick];
+  // Done already in the cycle of the last response, because the held set's
+  // edges were written by earlier data beats and the result registers are
+  // read from the next cycle on
+  logic [NumCand-1:0] rsp_now;
+
+  always_comb begin
+    rsp_now = rsp_done_q;
+    if (rsp_hit) begin
+      rsp_now[rsp_slot] = 1'b1;
+    end
+  end
+
+  assign done_o = (state_q == StWaitRsp) && (rsp_now == '1) && !abort_i && !abort_pend_q;
   assign idle_o = (state_q == StIdle) && !draining_q && !abort_pend_q;
   assign epoch_o = epoch_q;
   assign bank_o = bank_q;

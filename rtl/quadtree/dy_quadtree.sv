@@ -29,6 +29,7 @@ module dy_quadtree
     input  dy_ctu_info_t [NumTiles-1:0] ctu_info_i,
     output logic         [NumTiles-1:0] ctu_release_o,
     input  logic         [NumTiles-1:0] orig_region_ready_i,
+    input  logic         [NumTiles-1:0] orig_next_ready_i,
     output logic         [NumTiles-1:0] orig_region_release_o,
 
     // Neighbor manager
@@ -149,6 +150,7 @@ module dy_quadtree
         .ctu_info_i           (ctu_info_i[t]),
         .ctu_release_o        (ctu_release_o[t]),
         .orig_region_ready_i  (orig_region_ready_i[t]),
+        .orig_next_ready_i    (orig_next_ready_i[t]),
         .orig_region_release_o(orig_region_release_o[t]),
         .ctu_ctx_o            (ctu_ctx_o[t]),
         .ctu_start_o          (ctu_start_o[t]),

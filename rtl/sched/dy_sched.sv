@@ -87,12 +87,18 @@ module dy_sched
   // Eligible requests
   // ===========================================================================
 
-  logic [NumTiles-1:0][NumReq-1:0] eligible;
+  logic [NumTiles-1:0][     NumReq-1:0] eligible;
+  logic [NumTiles-1:0][NumRefSlots-1:0] slot_usable;
 
+  // A slot whose capture restarts in this cycle is not granted either
   always_comb begin
     for (int t = 0; t < NumTiles; t++) begin
+      slot_usable[t] = slot_ready_q[t];
+      if (open_fire_i && (open_tile_i == dy_tile_t'(t))) begin
+        slot_usable[t] = slot_ready_q[t] & ~open_slots(open_chroma_i, open_level_i);
+      end
       for (int r = 0; r < NumReq; r++) begin
-        eligible[t][r] = req_valid_i[t][r] && slot_ready_q[t][
+        eligible[t][r] = req_valid_i[t][r] && slot_usable[t][
             pass_slot(req_pass_i[t][r].kind, req_pass_i[t][r].plane, req_pass_i[t][r].level)];
       end
     end
@@ -200,6 +206,7 @@ module dy_sched
       if (load) begin
         pass_valid_o <= 1'b1;
         pass_o <= req_pass_i[pick_tile][pick_req];
+        pass_o.tile <= pick_tile;
         rr_ptr_q[pick_class] <= pick_tile + 2'd1;
         lock_q <= req_burst_i[pick_tile][pick_req] && !req_pass_i[pick_tile][pick_req].last;
         lock_tile_q <= pick_tile;
@@ -209,16 +216,49 @@ module dy_sched
   end
 
   // ===========================================================================
+  // Reference readiness of a started pass
+  // ===========================================================================
+
+  logic         pass_start;
+  logic         pass_refs_ready;
+  logic         pass_slot_reopened;
+  dy_ref_slot_t pass_ref_slot;
+
+  assign pass_ref_slot = pass_slot(pass_o.kind, pass_o.plane, pass_o.level);
+  assign pass_start = pass_valid_o && pass_ready_i;
+  assign pass_refs_ready = slot_ready_q[pass_o.tile][pass_ref_slot];
+  assign pass_slot_reopened = pass_valid_o && open_fire_i && (open_tile_i == pass_o.tile)
+                           && open_slots(
+      open_chroma_i, open_level_i
+  ) [pass_ref_slot];
+
+  // ===========================================================================
   // Assertions
   // ===========================================================================
 
+  // A tile reopens a reference slot only after its chain has committed every
+  // PU that the new capture depends on, so a pass that starts from a captured
+  // slot never starts before its neighbors are committed. The quadtree never
+  // reopens the slot of a pass that waits in the output register, which the
+  // formal build takes as an assumption.
+`ifdef FORMAL
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      assume (!pass_slot_reopened);
+      assert (!pass_start || pass_refs_ready);
+      assert (!pass_valid_o || pass_refs_ready);
+    end
+  end
+`else
 `ifndef SYNTHESIS
-  // A pass never starts before the capture of its PU is complete
-  a_pass_after_open :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    pass_valid_o && pass_ready_i |-> slot_ready_q[pass_o.tile][pass_slot(
-      pass_o.kind, pass_o.plane, pass_o.level
-  )]);
+  a_pass_after_capture :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pass_start |-> pass_refs_ready);
+
+  a_offer_after_capture :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pass_valid_o |-> pass_refs_ready);
+
+  a_no_reopen_under_pass :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !pass_slot_reopened);
 
   a_pass_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni || start_i)
@@ -236,6 +276,7 @@ module dy_sched
   a_open_done_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     open_fire_i |-> !open_done_i[open_tile_i]);
+`endif
 `endif
 
 endmodule

@@ -77,6 +77,7 @@ module dy_imd_top
   dy_ctu_info_t      [    NumTiles-1:0]                     ctu_info;
   logic              [    NumTiles-1:0]                     ctu_release;
   logic              [    NumTiles-1:0]                     orig_region_ready;
+  logic              [    NumTiles-1:0]                     orig_next_ready;
   logic              [    NumTiles-1:0]                     orig_region_release;
   logic                                                     md_req_valid;
   logic                                                     md_req_ready;
@@ -184,6 +185,7 @@ module dy_imd_top
       .ctu_info_o           (ctu_info),
       .ctu_release_i        (ctu_release),
       .orig_region_ready_o  (orig_region_ready),
+      .orig_next_ready_o    (orig_next_ready),
       .orig_region_release_i(orig_region_release),
       .md_req_valid_i       (md_req_valid),
       .md_req_ready_o       (md_req_ready),
@@ -299,6 +301,7 @@ module dy_imd_top
       .ctu_info_i           (ctu_info),
       .ctu_release_o        (ctu_release),
       .orig_region_ready_i  (orig_region_ready),
+      .orig_next_ready_i    (orig_next_ready),
       .orig_region_release_o(orig_region_release),
       .ctu_ctx_o            (ctu_ctx),
       .ctu_start_o          (ctu_start),
