@@ -28,6 +28,7 @@ module dy_tb_qt_mon
     input dy_rdo_req_t                   rdo_req_i,
     input logic                          rdo_rsp_valid_i,
     input dy_rdo_rsp_t                   rdo_rsp_i,
+    input logic           [NumTiles-1:0] region_release_i,
 
     // Predictor and RDO lanes
     input logic       pred_busy_i,
@@ -56,6 +57,12 @@ module dy_tb_qt_mon
   int unsigned pass_max;
   longint unsigned pass_start;
   bit in_job;
+
+  // Luma RDO of a region issued while chroma of the tile's previous region
+  // still holds the RDO store
+  bit chroma_live[NumTiles];
+  longint unsigned luma_rdo_total;
+  longint unsigned luma_rdo_overlap;
 
   // Steady window: every active tile past its first CTU, until a tile ends
   int unsigned ctus_started[NumTiles];
@@ -127,10 +134,13 @@ module dy_tb_qt_mon
         busy_total = 0;
         lane_total[0] = 0;
         lane_total[1] = 0;
+        luma_rdo_total = 0;
+        luma_rdo_overlap = 0;
         steady_seen = 1'b0;
         for (int t = 0; t < NumTiles; t++) begin
           ctus_started[t] = 0;
           release_cycle[t] = 0;
+          chroma_live[t] = 1'b0;
           ready_seen[t] = 1'b0;
         end
       end
@@ -255,6 +265,19 @@ module dy_tb_qt_mon
         end
       end
 
+      // Chroma and next-region luma in flight together
+      if (rdo_req_fire_i) begin
+        if (rdo_req_i.plane != PlaneY) begin
+          chroma_live[rdo_req_i.tile] = 1'b1;
+        end else begin
+          luma_rdo_total++;
+          if (chroma_live[rdo_req_i.tile]) luma_rdo_overlap++;
+        end
+      end
+      for (int t = 0; t < NumTiles; t++) begin
+        if (region_release_i[t]) chroma_live[t] = 1'b0;
+      end
+
       // Unsplit J, known once every candidate has answered
       if (rdo_rsp_valid_i && (rdo_rsp_i.plane == PlaneY) && (rdo_rsp_i.level != Level4)) begin
         int t;
@@ -311,6 +334,8 @@ module dy_tb_qt_mon
     $display("PERF node resolution cycles, next 16x16 sibling: %s", spread(node_samples[2]));
     $display("PERF unsplit J after the last child's commit: %0d of %0d nodes", unsplit_late,
              unsplit_total);
+    $display("PERF luma RDO requests while the previous region's chroma runs: %0d of %0d",
+             luma_rdo_overlap, luma_rdo_total);
     $display("PERF longest predictor pass: %0d cycles", pass_max);
     if (span != 0) begin
       $display("PERF predictor busy over the job: %0d of %0d cycles (%0d %%)", busy_total, span,
