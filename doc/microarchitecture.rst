@@ -67,7 +67,8 @@ prune claim, write, filled    fetch            pruner             section 2.4
 prune ready, done             pruner, fetch    fetch, pruner      section 2.4
 prune rd (dy_prune_rd_t)      neighbor         pruner             fixed latency 2
 ctu release                   quadtree         fetch              pulse per tile
-region ready, release         fetch, quadtree  quadtree, fetch    level, pulse per tile
+region ready, next region     fetch, quadtree  quadtree, fetch    level, level, pulse
+ready, release                                                      per tile
 md (dy_md_req_t)              predictor        fetch              valid/ready, answer
                                                                   two cycles after
                                                                   accept
@@ -107,6 +108,13 @@ lane, 1 for the large-TU lane). A data beat carries recon beat ``b`` of a TU
 (16 samples in raster order) together with coefficient beat ``b`` (16 levels
 in scan order). Beats of one TU leave in beat order on consecutive cycles, and
 the response of a TU follows its last beat on the same port.
+
+The RDO store keeps two regions per tile. Region ready means the oldest region
+of the tile is in the store and next region ready means the one after it is.
+The quadtree's chroma reads the oldest region while the luma of the next
+region reads the other slot, and a release frees the oldest. A read picks the
+slot by the z-order index of the region that holds the request's block, which
+differs between the two regions a tile holds.
 
 2.3 Ordering rules of the neighbor manager
 ------------------------------------------
