@@ -227,6 +227,7 @@ module dy_qt_tile
   logic                                chroma_rdo_ready;
   dy_rdo_req_t                         chroma_rdo_req;
   logic                                chroma_collect;
+  logic                                chroma_rsp_lane;
   logic                                chroma_copy_valid;
   logic                                chroma_copy_ready;
   logic           [          4:0]      chroma_copy_set;
