@@ -10,7 +10,9 @@ began, and again later from the plan alone. Each finding below was shown with
 a concrete failing case. The fix went into the architecture, the
 specification or the interface document, and every finding names the test or
 run that covers it. The status column says whether that test exists and what
-it gave on the current design. Test names refer to ``dv/tb/tests.list``
+it gave on the current design. DR-16 to DR-19 come from the review of the
+later changes that added the mode pruner, one RDO result port per lane and
+the overlap of chroma with the next region's luma. Test names refer to ``dv/tb/tests.list``
 (``make test``), ``dv/tb/tests_long.list`` (``make test-tb-long``) and the
 unit test lists.
 
@@ -119,8 +121,9 @@ The findings are listed in the following table.
        cycles after the last 4×4 child commits.
      - 8×8 unsplit passes in the chain class as one burst, passes of at most 8
        cycles.
-     - Throughput run reporting late unsplit costs
-     - not built
+     - ``perf_4k_off`` and ``perf_4k_never`` count late unsplit costs through
+       the quadtree monitor
+     - none late (see README results)
    * - DR-12
      - medium
      - With 17 CTU columns in four tiles, tile 2 runs ahead of tile 3 without
@@ -155,3 +158,48 @@ The findings are listed in the following table.
      - Every top-level test runs through the synchronizer; the gate-level
        reset run is not built
      - partly covered
+   * - DR-16
+     - high
+     - The pruner's candidate banks of a tile swap when the quadtree releases
+       a CTU. A node open of that CTU after the release would read the next
+       CTU's pruner modes, and the MPM-independent list entries would differ
+       from the model's.
+     - A CTU is released only after its last luma RMD pass, which follows
+       every node open of the CTU. A read in the cycle of the release still
+       reads the current bank.
+     - Every top-level test, bit-exact with pruner modes in the list, and the
+       pruner unit tests ``stall`` and ``restart``
+     - passes
+   * - DR-17
+     - high
+     - One pruner serves the four tiles in claim order. If a tile held two
+       finished CTUs and the pruner started its third, the pruner would wait
+       for that tile's bank and every other tile would starve.
+     - The fetch claims a pruner slot only together with an MD store half,
+       and a tile has two halves, so its third CTU is claimed only after its
+       first is released.
+     - ``tiles4``, ``dr12_lead`` and ``backpressure`` within the watchdog, and
+       the pruner unit test ``stall``
+     - passes
+   * - DR-18
+     - high
+     - With chroma of region k overlapping luma of region k + 1, a refill of
+       region k's RDO store slot for region k + 2 would give region k's late
+       chroma reads the wrong originals.
+     - The RDO store keeps two tagged region slots per tile. A slot is
+       refilled only after its region is released, and the luma of region
+       k + 1 starts RDO only when its own slot is loaded.
+     - ``chroma_overlap`` bit-exact, and the fetch's assertion that every RDO
+       read hits a live slot
+     - passes; the assertion matches slots by z-order index, so it cannot
+       tell region k from k + 2 of a two-region CTU
+   * - DR-19
+     - high
+     - With one result port per RDO lane, both lanes can write the quadtree's
+       held sets in the same cycle, and one RAM wrapper has one write port.
+     - The held sets are split into three RAM groups (small-lane luma,
+       large-lane luma, chroma), each written by one lane at a time, with an
+       assertion on every group.
+     - Default top-level list with assertions on, and the RDO unit test
+       ``full_rate``
+     - passes
