@@ -42,7 +42,8 @@ SBY ?= sby
 
 formal:
 	mkdir -p $(BUILD)/formal
-	$(SBY) -f -d $(BUILD)/formal/dy_sched dv/formal/dy_sched.sby
+	$(SBY) -f -d $(BUILD)/formal/dy_sched_prove dv/formal/dy_sched.sby prove
+	$(SBY) -f -d $(BUILD)/formal/dy_sched_cover dv/formal/dy_sched.sby cover
 
 # -----------------------------------------------------------------------------
 # Tests

@@ -97,4 +97,11 @@ module dy_sched_formal
     end
   end
 
+  // A pass can start
+  always @* begin
+    if (started_q && rst_ni) begin
+      cover (pass_valid && pass_ready_i);
+    end
+  end
+
 endmodule
