@@ -40,12 +40,15 @@ set sta_recovery_removal_checks_enabled 0
 set scope [expr {[info exists ::env(STA_SCOPE)] ? $::env(STA_SCOPE) : ""}]
 set units {}
 foreach cell [get_cells *] {
-  set name [get_full_name $cell]
-  if {[string first $scope $name] == 0 &&
+  # Flattened names can carry escaped dots, which are dropped for matching
+  set name [string map {"\\" ""} [get_full_name $cell]]
+  if {[string range $name 0 [string length $scope]-1] eq $scope &&
       [regexp {^(u_[A-Za-z0-9_]+)\.} [string range $name [string length $scope] end] -> unit]} {
-    if {[lsearch -exact $units $unit] < 0} {
+    if {![info exists unit_cells($unit)]} {
       lappend units $unit
+      set unit_cells($unit) {}
     }
+    lappend unit_cells($unit) $cell
   }
 }
 set units [lsort $units]
@@ -54,7 +57,7 @@ if {$scope ne "" && [llength $units] == 0} {
   exit 1
 }
 foreach unit $units {
-  group_path -name $unit -to [get_cells "${scope}${unit}.*"]
+  group_path -name $unit -to $unit_cells($unit)
 }
 group_path -name ports -to [all_outputs]
 
