@@ -16,6 +16,9 @@ Registers          ``dy_regs``                APB registers, job control,
                                               picture and tile geometry
 Fetch              ``dy_fetch``,              AXI4 reads for four tiles, QP map,
                    ``dy_orig_store``          MD store, RDO store and its copy
+Mode pruner        ``dy_pruner``              pruner store, Sobel gradients,
+                                              histograms, top two modes,
+                                              candidate store
 Neighbor manager   ``dy_neighbor``            line, column and corner buffers,
                                               availability, substitution,
                                               filters, capture at node open
@@ -60,6 +63,9 @@ job, weights, thresholds,     regs             all                static while b
 lambda table, geometry
 start                         regs             all                one-cycle pulse
 ctu valid and info            fetch            quadtree           level per tile
+prune claim, write, filled    fetch            pruner             section 2.4
+prune ready, done             pruner, fetch    fetch, pruner      section 2.4
+prune rd (dy_prune_rd_t)      neighbor         pruner             fixed latency 2
 ctu release                   quadtree         fetch              pulse per tile
 region ready, release         fetch, quadtree  quadtree, fetch    level, pulse per tile
 md (dy_md_req_t)              predictor        fetch              valid/ready, answer
@@ -111,6 +117,66 @@ The neighbor manager relies on the following order from the quadtree.
   CTU's last region can overlap luma of the next CTU.
 * A commit and an open of one tile in the same cycle apply the commit first.
 
+2.4 Pruner channels
+-------------------
+
+The pruner has its own store of two CTUs of luma, shared by the four tiles,
+and a candidate store that holds two CTUs per tile. The fetch claims a store
+slot when it claims an MD store half, so a burst is only issued once both of
+its destinations are reserved. The following table lists the ports of
+``dy_pruner``.
+
+====================  =====  ===================================================
+Port                  Dir    Description
+====================  =====  ===================================================
+``start_i``           in     job start, empties both stores
+``claim_ready_o``     out    a store slot is free
+``claim_valid_i``     in     reserves a slot for the next CTU
+``claim_tile_i``      in     tile of the claimed CTU
+``claim_width8_i``    in     in-picture width of the CTU, 8-sample units, 1 to 8
+``claim_height8_i``   in     in-picture height of the CTU, 8-sample units, 1 to 8
+``wr_valid_i``        in     writes one luma word into the oldest unfilled claim
+``wr_addr_i``         in     row group (bits 6:3, rows 4g to 4g+3) and column
+                             (bits 2:0, samples 8c to 8c+7)
+``wr_data_i``         in     32 samples of ``BitDepth`` bits, raster 8 wide,
+                             sample s at bits ``s·BitDepth`` upward
+``filled_i``          in     pulse, every word of the oldest unfilled claim is
+                             written
+``ctu_ready_o[t]``    out    the current CTU of tile t has its modes stored
+``ctu_done_i[t]``     in     pulse, tile t releases its current CTU
+``rd_valid_i``        in     candidate store read
+``rd_i``              in     ``dy_prune_rd_t``, tile and luma position (x4, y4)
+``rd_rsp_o``          out    ``dy_prune_rsp_t``, modes of the 8×8, 16×16 and
+                             32×32 blocks that hold the position
+====================  =====  ===================================================
+
+Claims, writes and fills follow one order. Every word of the CTU's in-picture
+part is written once, words outside it need not be, and ``filled_i`` comes in
+the cycle of the last word or later and before the first word of the next
+claim. A word can be written in every cycle.
+
+CTUs are processed one at a time in claim order. A CTU of tile t starts once
+the tile holds fewer than two CTUs that are ready and not done, and when it
+finishes, its store slot is freed and its modes go to the free bank of the
+tile. Each tile has two banks used in turn. ``ctu_ready_o[t]`` is high while
+the current bank holds a finished CTU. ``ctu_done_i[t]`` may be pulsed only
+while ``ctu_ready_o[t]`` is high, and it moves the current bank to the other
+one, so ``ctu_ready_o[t]`` in the next cycle tells whether the tile's next CTU
+is already finished.
+
+A read may be issued in any cycle in which ``ctu_ready_o`` of its tile is
+high, including the cycle of ``ctu_done_i``, and it then reads the CTU that
+is current in that cycle. The answer is on ``rd_rsp_o`` two cycles after the
+request and holds until the next answer. The position must lie inside the
+CTU's in-picture part, and modes read at any other position are undefined.
+In each ``dy_prune_modes_t``, ``mode[0]`` is P0 and ``mode[1]`` is P1, and
+``valid[1]`` is never set without ``valid[0]``.
+
+The fetch gives the quadtree a CTU as valid only when its MD store half is full
+and ``ctu_ready_o`` of its tile is high, and a CTU release goes to both. Both
+turn to the tile's next CTU in the cycle after the release, so a released CTU
+is never shown as valid again.
+
 3 Flow of one PU
 ================
 
@@ -142,3 +208,216 @@ commit.
 Arrays over 4,096 bits sit behind ``dy_ram_sp`` (single port) or
 ``dy_ram_1r1w`` (one read and one write port), whose simulation models are
 plain arrays and whose synthesis mapping uses the ASAP7 fakeram macros.
+
+The following table lists the stores of the mode pruner.
+
+=================  ================  ============================================
+Store              Wrapper           Organization
+=================  ================  ============================================
+Pruner store       ``dy_ram_sp``     256 words of one 8×4 luma block, two CTUs
+Candidate store    ``dy_ram_1r1w``   one array per block size, per tile two
+                                     banks of 64, 16 and 4 entries of
+                                     ``dy_prune_modes_t``
+=================  ================  ============================================
+
+5 Predictor Pipeline
+====================
+
+The predictor takes one pass at a time from a three-entry context FIFO. The
+context of a pass holds its projected main reference (98 samples, indices
+−32 to 65), the short reference of the second 4×4 candidate, the decoded
+modes, the DC partial sums and the mode-bit weights. It is built in the cycle
+after the reference set arrives. A pass then issues one beat of up to 32
+samples per cycle through the stages of the following table.
+
+========  =================================  ======================================
+Stage     Module                             Work
+========  =================================  ======================================
+issue     ``dy_pred_issue``                  beat order, origin, output credit,
+                                             MD request
+index     ``dy_pred_lane``                   per-lane reference index, offsets
+                                             into the group windows, weights
+tap       ``dy_pred_array``, ``dy_pred``     group window shifters, per-lane tap
+                                             select, DC value, mode-bit rates
+product   ``dy_pred_lane``                   four weight products per lane
+sample    ``dy_pred_lane``                   rounding, shift, edge filters, clip
+residual  ``dy_pred``                        residual against the original, SATD
+                                             input, prediction write
+========  =================================  ======================================
+
+The 32 lanes form four groups of eight. Within a beat, lane k of a group
+reads the main reference within k samples of the group's first lane, and the
+side reference (left for vertical modes, planar and DC, top for horizontal
+modes) within k samples as well. Each group therefore extracts a 16-sample
+window of the main reference and an 8-sample window of the side reference
+with one log shifter each, and lane k selects its two taps from the 2k + 2
+window samples it can reach. The offsets are computed in the index stage from
+the lane's own index and that of the group's first lane, and assertions check
+that every offset stays within its reach.
+
+The MD store answers in the tap stage, and the originals are delayed to the
+residual stage. The predictor-busy output is high in the index stage of every
+beat, which is the cycle after the beat issues.
+
+6 Mode Pruner
+=============
+
+The pruner takes one CTU at a time and walks its in-picture 32×32 regions in
+z-order. Inside a region it reads the store in 4-row bands, word by word from
+left to right, and reads every word exactly once. Three band buffers hold the
+band being output and the bands above and below it, so the outputs of a word
+are computed once the word to its lower right has arrived. Store writes from
+the fetch take priority over these reads.
+
+Gradients are produced for four samples of one row of one 8×8 block per
+cycle. The pipeline has the stages of the following table.
+
+=====  =============================================================
+Stage  Work
+=====  =============================================================
+1      three rows of six samples from the band buffers
+2      Sobel ``gx`` and ``gy``, edge samples take their inner neighbor
+3      magnitudes, weight, sign agreement
+4      direction bin from eight shift-and-add comparisons
+5      per-bin sum of the four weights
+6      add into the 8×8 histogram
+=====  =============================================================
+
+The 8×8 histograms of one block row are kept in one of two buffers. When a
+block row is complete, a scan reads its histograms four bins per cycle in
+mode order, keeps the two largest bins, and adds each 8×8 into its 16×16
+histogram. After the second block row of a 16×16 (or the last block row of
+the region) the 16×16 histograms are scanned the same way and added into the
+32×32 histogram, which is scanned after the region's last block row. The
+gradient side waits before it starts a block row in a buffer whose scan has
+not finished. Each scanned block writes one entry of the candidate store,
+and the CTU is finished when the last 32×32 entry is written.
+
+7 RDO Transforms
+================
+
+7.1 Structure
+-------------
+
+Every 1-D transform of an RDO lane is one ``dy_rdo_xform``. It loads a strip
+of four vectors of N samples and returns the N-point transform of all four
+vectors, 16 results per cycle over N/4 cycles. Each lane has the four
+instances of the following table.
+
+==================  ===========  =========  =====================================
+Instance            Parent       Direction  Results of one cycle
+==================  ===========  =========  =====================================
+``u_row``           load         forward    four frequencies of each vector
+``u_fwd``           column       forward    four frequencies of each vector
+``u_inv``           column       inverse    four samples of each vector
+``u_row``           output       inverse    16 consecutive samples in raster
+                                            order
+==================  ===========  =========  =====================================
+
+The transforms are the even/odd decomposition (partial butterfly) of H.265.
+A forward N-point stage adds and subtracts mirrored samples. The sums feed the
+N/2-point stage and the differences feed the odd part, whose N/2 outputs are
+the odd frequencies. The odd part multiplies each difference by the
+magnitudes of its matrix column in a shift-and-add block
+(``dy_rdo_dct_mcm``) and sums the signed products of each frequency in an
+adder tree (``dy_rdo_dct_sum``). The inverse (``dy_rdo_dct_inv``) builds each
+stage's odd part from the odd coefficients and combines it with the output of
+the next smaller stage in a final butterfly. Every matrix entry is a constant
+of the wiring, so the transform path has no multiplier and no coefficient
+select.
+
+A size below the largest one passes through the larger stages. The forward
+butterfly adds zero in place of the mirrored sample, and the inverse feeds
+zeros to the odd parts above the size. A 16-point transform therefore runs in
+the even part of the 32-point engine, and every size leaves its results on
+fixed engine outputs. The 4-point DST (``dy_rdo_dst``) is a separate
+shift-and-add block of the small lane whose results replace the 4-point DCT
+outputs when the job is a luma 4×4.
+
+The lanes differ as shown in the following table.
+
+=====  ==========  ==========  ===  =================  ========================
+Lane   MaxLog2n    Sizes       DST  Vectors per cycle  Engines per instance
+=====  ==========  ==========  ===  =================  ========================
+Small  3           4, 8        yes  4                  four 8-point, four DST
+Large  5           8, 16, 32   no   2                  two 32-point
+=====  ==========  ==========  ===  =================  ========================
+
+The large lane's engines take vectors 0 and 1 from ``strip_i`` in the load
+cycle and vectors 2 and 3 from the strip register one cycle later. A strip
+occupies them for two cycles, so the large lane does not accept a 4-point
+transform, and the assertion ``a_size_in_range`` checks this. The dispatcher
+sends every 4×4 TU to the small lane.
+
+7.2 Constant multiplication
+---------------------------
+
+Each constant is split into an odd fundamental and a power of two, and equal
+fundamentals of one sample are built once. A fundamental below 128 has at
+most four nonzero canonical signed digits. Its top two digits form a lead
+term and the remaining one or two a tail term. A two-digit term is a basic
+term ``(x << k) ± x`` shifted left. The first adder level forms each basic
+term that a sample needs once, and the second level adds the lead and tail of
+each fundamental. Both levels are registered.
+
+7.3 Timing
+----------
+
+Results of all four vectors are captured in a hold register when the last
+vector pair leaves the engines and stay there for N/4 cycles. A select by
+size and output cycle then picks the 16 results of each cycle, which pass
+through the rounding adder and the shift and clip stage. The load-to-output
+latency is ``xform_latency`` (5 + MaxLog2n cycles) for every size, as shown in
+the following table for a load in cycle 0.
+
+===========================================  ===============================
+Step                                         Cycle
+===========================================  ===============================
+Engine input, large lane vectors 0 and 1     0
+Engine input, large lane vectors 2 and 3,    1
+small lane all vectors
+Last engine adder                            MaxLog2n + 2
+Hold valid                                   MaxLog2n + 3 to
+                                             MaxLog2n + 2 + N/4
+Rounding register                            MaxLog2n + 4 onward
+``data_o``, ``valid_o``                      MaxLog2n + 5 onward
+===========================================  ===============================
+
+Each engine stage holds one carry-propagate adder. The first stage also has
+the input selects, and the stage ahead of the rounding register has the
+output select.
+
+7.4 Cell count
+--------------
+
+The following table gives the generic cell count of one ``dy_rdo_xform`` for
+each parameter set that the lanes instantiate. Each figure comes from Yosys
+0.69 with yosys-slang, run on the module alone as
+
+.. code-block:: text
+
+   yosys -p "read_slang -D SYNTHESIS --top dy_rdo_xform -GMaxLog2n=<L>
+             -GInverse=<I> -GRasterOut=<R> -GOutWidth=<W>
+             rtl/pkg/dy_pkg.sv rtl/rdo/dy_rdo_pkg.sv rtl/rdo/dy_rdo_dct_*.sv
+             rtl/rdo/dy_rdo_dst.sv rtl/rdo/dy_rdo_xform.sv;
+             synth -flatten -noabc -top dy_rdo_xform; stat"
+
+The matrix-product column is the same command on the previous
+``dy_rdo_xform``, which multiplied every operand by a selected coefficient
+(16 slots times N general multipliers).
+
+==========================  =====  =========  ==============  ==============
+Parameter set               Uses   Instances  Matrix product  Butterflies
+==========================  =====  =========  ==============  ==============
+L = 5, forward              large  2          544,380         297,688
+L = 5, inverse              large  1          515,094         289,637
+L = 5, inverse, raster      large  1          565,221         289,701
+L = 3, forward              small  2          131,497         72,810
+L = 3, inverse              small  1          130,214         72,762
+L = 3, inverse, raster      small  1          149,268         73,140
+All eight instances                           2,711,551       1,466,236
+==========================  =====  =========  ==============  ==============
+
+The raster sets use ``OutWidth`` 18 and the others 16. The matrix product
+held 16 × N general multipliers per instance, 2,560 in all, and the synthesis
+logs of the butterfly sets hold no multiplier cell.

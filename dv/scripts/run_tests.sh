@@ -38,7 +38,8 @@ run_one() {
   local index=$1 test=$2 seed=$3 expect=$4
   local log="$log_dir/${test}_${seed}.log" start=$SECONDS status result took
   timeout "$limit" "$binary" "+TEST=$test" "+SEED=$seed" "+verilator+seed+$seed" \
-    "+verilator+rand+reset+2" > "$log" 2>&1
+    "+verilator+rand+reset+2" "+verilator+coverage+file+$log_dir/${test}_${seed}.dat" \
+    > "$log" 2>&1
   status=$?
   took="$((SECONDS - start)) s"
   if [[ "$expect" == xfail:* ]]; then

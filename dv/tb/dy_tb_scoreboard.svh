@@ -6,6 +6,7 @@ class dy_tb_scoreboard;
 
   dy_tb_records    records;
   dy_tb_job        job;
+  dy_tb_cov        cov;
   int unsigned     qp_bd_offset;
 
   dy_tb_packet     expected         [2][NumTiles] [$];
@@ -19,6 +20,7 @@ class dy_tb_scoreboard;
   int unsigned     compared_packets;
   int unsigned     max_reports                         = 12;
   int unsigned     reports;
+  int              highest_row                         = -1;  // on either stream
 
   // Luma modes chosen, by log2 PU size minus 2
   int unsigned     mode_hits        [4][      35];
@@ -220,6 +222,7 @@ class dy_tb_scoreboard;
       if (packet.kind[i] != BeatCu) continue;
       cu = packet.beat[i];
       count_modes(cu);
+      if (cov != null) cov.sample_cu(cu);
       for (int unsigned y = 0; y < dy_tb_records::cu_size(cu) / 8; y++) begin
         for (int unsigned x = 0; x < dy_tb_records::cu_size(cu) / 8; x++) begin
           x8 = cu[2:0] + x;
@@ -270,6 +273,8 @@ class dy_tb_scoreboard;
       y8   = 4 * (r / 2);
       flag = packet.beat[i][2];
       want = node_present(x0 + 8 * x8, y0 + 8 * y8) && size[y8][x8] < 32;
+      if (cov != null)
+        cov.sample_region(packet.beat[i], x0 + 8 * x8, y0 + 8 * y8, job.width, job.height);
       if (r != packet.region_of_beat[i]) begin
         error($sformatf(
               "syntax CTU (%0d,%0d): region beat %0d where region %0d was due",
@@ -379,6 +384,7 @@ class dy_tb_scoreboard;
   function void packet_start(dy_tb_stream_e stream, int unsigned tile, int unsigned ctu_y);
     int unsigned row;
     int unsigned cols;
+    if (int'(ctu_y) > highest_row) highest_row = ctu_y;
     if (ctu_y < 2) return;
     row = ctu_y - 2;
     for (int unsigned t = 0; t < job.tile_cols; t++) begin
@@ -510,6 +516,17 @@ class dy_tb_scoreboard;
         end
       end
     end
+  endfunction
+
+  // CTUs whose packets have left on both streams
+  function int unsigned ctus_done();
+    int unsigned count;
+    count = 0;
+    for (int t = 0; t < NumTiles; t++) begin
+      count += received[StreamSyntax][t].size() < received[StreamRecon][t].size() ?
+          received[StreamSyntax][t].size() : received[StreamRecon][t].size();
+    end
+    return count;
   endfunction
 
   function void count_modes(dy_tb_beat_t cu);
