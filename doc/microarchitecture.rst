@@ -67,7 +67,8 @@ prune claim, write, filled    fetch            pruner             section 2.4
 prune ready, done             pruner, fetch    fetch, pruner      section 2.4
 prune rd (dy_prune_rd_t)      neighbor         pruner             fixed latency 2
 ctu release                   quadtree         fetch              pulse per tile
-region ready, release         fetch, quadtree  quadtree, fetch    level, pulse per tile
+region ready, next region     fetch, quadtree  quadtree, fetch    level, level, pulse
+ready, release                                                      per tile
 md (dy_md_req_t)              predictor        fetch              valid/ready, answer
                                                                   two cycles after
                                                                   accept
@@ -84,8 +85,10 @@ pass done (dy_pass_t)         predictor        scheduler,         push
 rmd (dy_rmd_rsp_t)            predictor        quadtree           push
 pred wr (dy_pred_wr_t)        predictor        RDO                push
 rdo req (dy_rdo_req_t)        quadtree         RDO                valid/ready
-rdo data (dy_rdo_data_t)      RDO              quadtree           push, before rsp
-rdo rsp (dy_rdo_rsp_t)        RDO              quadtree           push
+rdo data (dy_rdo_data_t)      RDO, one port    quadtree           push, before rsp
+                              per lane
+rdo rsp (dy_rdo_rsp_t)        RDO, one port    quadtree           push
+                              per lane
 region (dy_region_info_t)     quadtree         packer             valid/ready
 region rd (dy_region_rd_t)    packer           quadtree           fixed latency 1
 region free                   packer           quadtree           pulse, tile and
@@ -100,8 +103,18 @@ The RDO prediction slot of a luma 16×16 or 32×32 candidate is below R, so the
 8-bit variant has one slot per tile and level, and a chroma slot is 0 (DM) or
 1 (planar).
 
-On rdo data, a TU's recon beats come before its coefficient beats, each in beat
-order, and beats of TUs from the two lanes can interleave.
+Each RDO lane has its own rdo data and rdo rsp port (index 0 for the small-TU
+lane, 1 for the large-TU lane). A data beat carries recon beat ``b`` of a TU
+(16 samples in raster order) together with coefficient beat ``b`` (16 levels
+in scan order). Beats of one TU leave in beat order on consecutive cycles, and
+the response of a TU follows its last beat on the same port.
+
+The RDO store keeps two regions per tile. Region ready means the oldest region
+of the tile is in the store and next region ready means the one after it is.
+The quadtree's chroma reads the oldest region while the luma of the next
+region reads the other slot, and a release frees the oldest. A read picks the
+slot by the z-order index of the region that holds the request's block, which
+differs between the two regions a tile holds.
 
 2.3 Ordering rules of the neighbor manager
 ------------------------------------------
@@ -202,7 +215,59 @@ Chroma runs per final CU after its region is decided: two chroma passes per
 candidate (Cb and Cr), then two RDO requests, then the decision and the chroma
 commit.
 
-4 Storage
+4 RDO Datapath
+==============
+
+The RDO datapath has two in-order lanes. The small-TU lane takes luma 4×4
+and 8×8 and chroma 4×4 TUs, and the large-TU lane takes every larger TU.
+Requests share one port and are steered by size. A request waits at the
+port while its lane's two-entry queue is full, and holds back any request
+for the other lane behind it. Each lane ends in the
+inverse row transform, which issues one beat per cycle. Every beat
+reads its recon strip and the coefficient block of the same number together,
+so a lane delivers 16 recon samples and 16 levels per cycle. The lanes have
+separate result ports, and the quadtree accepts every beat, so neither lane
+ever waits on the other's results.
+
+Each lane holds a TU in three buffers between its stages, and every buffer
+is divided into slots of the lane's largest TU. The slot counts in the
+following table let a lane run back-to-back TUs of its largest size at one
+beat per cycle, because a slot is held from its first write to its last read.
+
+===================================  ==============  ==============
+Buffer                               Small-TU lane   Large-TU lane
+===================================  ==============  ==============
+first transpose (row transform out)  8              3
+second transpose and levels          16             3
+prediction and original (side)       20             5
+===================================  ==============  ==============
+
+A smaller TU that follows a larger one in the same lane waits until the
+inverse row transform has drained the previous strip. The wait is the
+difference of the two sizes in 4-sample blocks (twice that in the column
+stage).
+
+The quadtree writes both lanes' beats of a tile in the same cycle. Its held
+sets are split into three groups of RAMs, listed in the following table, so
+that each group has one writer per cycle.
+
+==================  ===============================  ==========================
+Group               Held sets                        Written by
+==================  ===============================  ==========================
+small               luma 4×4 and 8×8                 small-TU lane
+large               luma 16×16 and 32×32             large-TU lane
+chroma              Cb and Cr, both candidates       the lane of the CU's size
+==================  ===============================  ==========================
+
+The chroma group is written by one lane at a time, because a tile decides
+chroma one CU at a time and every chroma TU of a CU has the same size.
+
+The lone 4×4 latency of the RDO datapath, measured by the RDO unit test
+``dr10`` (``make test-unit``), is 52 cycles from request to the last data
+beat and 56 cycles to the response. This alone is above the plan's budget of
+40 cycles for the whole 4×4 loop.
+
+5 Storage
 =========
 
 Arrays over 4,096 bits sit behind ``dy_ram_sp`` (single port) or
@@ -220,7 +285,7 @@ Candidate store    ``dy_ram_1r1w``   one array per block size, per tile two
                                      ``dy_prune_modes_t``
 =================  ================  ============================================
 
-5 Predictor Pipeline
+6 Predictor Pipeline
 ====================
 
 The predictor takes one pass at a time from a three-entry context FIFO. The
@@ -259,7 +324,7 @@ The MD store answers in the tap stage, and the originals are delayed to the
 residual stage. The predictor-busy output is high in the index stage of every
 beat, which is the cycle after the beat issues.
 
-6 Mode Pruner
+7 Mode Pruner
 =============
 
 The pruner takes one CTU at a time and walks its in-picture 32×32 regions in
@@ -293,10 +358,10 @@ gradient side waits before it starts a block row in a buffer whose scan has
 not finished. Each scanned block writes one entry of the candidate store,
 and the CTU is finished when the last 32×32 entry is written.
 
-7 RDO Transforms
+8 RDO Transforms
 ================
 
-7.1 Structure
+8.1 Structure
 -------------
 
 Every 1-D transform of an RDO lane is one ``dy_rdo_xform``. It loads a strip
@@ -349,7 +414,7 @@ occupies them for two cycles, so the large lane does not accept a 4-point
 transform, and the assertion ``a_size_in_range`` checks this. The dispatcher
 sends every 4×4 TU to the small lane.
 
-7.2 Constant multiplication
+8.2 Constant multiplication
 ---------------------------
 
 Each constant is split into an odd fundamental and a power of two, and equal
@@ -360,7 +425,7 @@ term ``(x << k) ± x`` shifted left. The first adder level forms each basic
 term that a sample needs once, and the second level adds the lead and tail of
 each fundamental. Both levels are registered.
 
-7.3 Timing
+8.3 Timing
 ----------
 
 Results of all four vectors are captured in a hold register when the last
@@ -374,8 +439,8 @@ the following table for a load in cycle 0.
 Step                                         Cycle
 ===========================================  ===============================
 Engine input, large lane vectors 0 and 1     0
-Engine input, large lane vectors 2 and 3,    1
-small lane all vectors
+Engine input, large lane vectors 2 and 3     1
+Engine input, small lane                     1
 Last engine adder                            MaxLog2n + 2
 Hold valid                                   MaxLog2n + 3 to
                                              MaxLog2n + 2 + N/4
@@ -387,7 +452,7 @@ Each engine stage holds one carry-propagate adder. The first stage also has
 the input selects, and the stage ahead of the rounding register has the
 output select.
 
-7.4 Cell count
+8.4 Cell count
 --------------
 
 The following table gives the generic cell count of one ``dy_rdo_xform`` for

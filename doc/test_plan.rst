@@ -161,6 +161,24 @@ same gap on the model alone and also prints the fast search without the pruner
 modes. ``make test-rdcost`` runs both tests in both variants and prints the
 tables.
 
+The following table gives the summed RD cost above the exhaustive search,
+measured by ``make test-rdcost``. The design column holds the design with its
+pruner, bit-exact against the fast model. The second column is the same fast
+search without pruner modes, as the design was before the pruner was built.
+
+=====  ==============  ==============  ==============  ==============
+QP     8-bit design    8-bit without   10-bit design   10-bit without
+=====  ==============  ==============  ==============  ==============
+22     5.28 %          30.40 %         4.85 %          26.39 %
+27     4.20 %          28.97 %         3.41 %          24.37 %
+32     2.93 %          29.68 %         2.59 %          28.01 %
+37     3.39 %          31.20 %         2.55 %          30.96 %
+=====  ==============  ==============  ==============  ==============
+
+The sums are dominated by the noise picture, whose fast search is within 2 %
+of the exhaustive search. Single pictures are further away at QP 22: smptehdbars by 20.56 % (8-bit) and 15.90 % (10-bit),
+testsrc2 by 10.64 % and 9.19 %.
+
 Covergroups (``dv/tb/dy_tb_cov.svh``) are sampled from every syntax record the
 scoreboard receives: the luma mode at every PU size and its MPM index, the
 chroma mode, its syntax value and block size, the split flag of every unforced
@@ -265,6 +283,15 @@ slot for all tiles and planes.
 of another tile. The 4×4 behind the 32×32 must return within 8 cycles of its
 latency alone.
 
+``full_rate`` writes the predictions of 32 luma 8×8 TUs and two luma 32×32
+TUs ahead and then sends the requests back to back, so both lanes run at
+once. Each lane must deliver its 128 beats on 128 consecutive cycles on its
+own port, with every beat on the port of its lane. ``behind`` queues a 16×16
+and a chroma 8×8 behind a 32×32 and a chroma 8×8 behind a 16×16 in the
+large-TU lane, so the lane starts a smaller TU right after the last beat of
+a larger one.
+
+
 4.3 Mode Pruner
 ---------------
 
@@ -298,9 +325,8 @@ reset       reset under traffic, ``ctu_ready_o`` low after it, then a whole job
 ==========  ===================================================================
 
 The protocol is taken from the port table and section 2.4 of the
-microarchitecture document. ``make test-unit-pruner`` builds and runs the
-tests in both variants. It is not part of ``make test`` while the design has
-no pruner.
+microarchitecture document. ``make test-unit`` builds and runs them in both
+variants.
 
 4.4 Floating-Point Reference
 ----------------------------

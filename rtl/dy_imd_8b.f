@@ -39,9 +39,9 @@ rtl/quadtree/dy_qt_pu.sv
 rtl/quadtree/dy_qt_region.sv
 rtl/quadtree/dy_qt_store.sv
 rtl/quadtree/dy_qt_tile.sv
+rtl/quadtree/dy_qt_walk.sv
 rtl/quadtree/dy_quadtree.sv
 rtl/rdo/dy_rdo.sv
-rtl/rdo/dy_rdo_beat_fifo.sv
 rtl/rdo/dy_rdo_col.sv
 rtl/rdo/dy_rdo_dct_fwd.sv
 rtl/rdo/dy_rdo_dct_inv.sv

@@ -29,6 +29,7 @@ module dy_quadtree
     input  dy_ctu_info_t [NumTiles-1:0] ctu_info_i,
     output logic         [NumTiles-1:0] ctu_release_o,
     input  logic         [NumTiles-1:0] orig_region_ready_i,
+    input  logic         [NumTiles-1:0] orig_next_ready_i,
     output logic         [NumTiles-1:0] orig_region_release_o,
 
     // Neighbor manager
@@ -53,13 +54,13 @@ module dy_quadtree
     input  dy_rmd_rsp_t rmd_i,
 
     // RDO datapath
-    output logic         rdo_req_valid_o,
-    input  logic         rdo_req_ready_i,
-    output dy_rdo_req_t  rdo_req_o,
-    input  logic         rdo_data_valid_i,
-    input  dy_rdo_data_t rdo_data_i,
-    input  logic         rdo_rsp_valid_i,
-    input  dy_rdo_rsp_t  rdo_rsp_i,
+    output logic                        rdo_req_valid_o,
+    input  logic                        rdo_req_ready_i,
+    output dy_rdo_req_t                 rdo_req_o,
+    input  logic         [RdoLanes-1:0] rdo_data_valid_i,
+    input  dy_rdo_data_t [RdoLanes-1:0] rdo_data_i,
+    input  logic         [RdoLanes-1:0] rdo_rsp_valid_i,
+    input  dy_rdo_rsp_t  [RdoLanes-1:0] rdo_rsp_i,
 
     // Packer
     output logic              out_region_valid_o,
@@ -149,6 +150,7 @@ module dy_quadtree
         .ctu_info_i           (ctu_info_i[t]),
         .ctu_release_o        (ctu_release_o[t]),
         .orig_region_ready_i  (orig_region_ready_i[t]),
+        .orig_next_ready_i    (orig_next_ready_i[t]),
         .orig_region_release_o(orig_region_release_o[t]),
         .ctu_ctx_o            (ctu_ctx_o[t]),
         .ctu_start_o          (ctu_start_o[t]),

@@ -78,6 +78,7 @@ module dy_imd_top
   dy_ctu_info_t      [    NumTiles-1:0]                     ctu_info;
   logic              [    NumTiles-1:0]                     ctu_release;
   logic              [    NumTiles-1:0]                     orig_region_ready;
+  logic              [    NumTiles-1:0]                     orig_next_ready;
   logic              [    NumTiles-1:0]                     orig_region_release;
   logic                                                     md_req_valid;
   logic                                                     md_req_ready;
@@ -133,10 +134,10 @@ module dy_imd_top
   logic                                                     rdo_req_valid;
   logic                                                     rdo_req_ready;
   dy_rdo_req_t                                              rdo_req;
-  logic                                                     rdo_data_valid;
-  dy_rdo_data_t                                             rdo_data;
-  logic                                                     rdo_rsp_valid;
-  dy_rdo_rsp_t                                              rdo_rsp;
+  logic              [    RdoLanes-1:0]                     rdo_data_valid;
+  dy_rdo_data_t      [    RdoLanes-1:0]                     rdo_data;
+  logic              [    RdoLanes-1:0]                     rdo_rsp_valid;
+  dy_rdo_rsp_t       [    RdoLanes-1:0]                     rdo_rsp;
 
   // Region hand-off
   logic                                                     out_region_valid;
@@ -210,6 +211,7 @@ module dy_imd_top
       .prune_filled_o       (prune_filled),
       .prune_ready_i        (prune_ready),
       .orig_region_ready_o  (orig_region_ready),
+      .orig_next_ready_o    (orig_next_ready),
       .orig_region_release_i(orig_region_release),
       .md_req_valid_i       (md_req_valid),
       .md_req_ready_o       (md_req_ready),
@@ -356,6 +358,7 @@ module dy_imd_top
       .ctu_info_i           (ctu_info),
       .ctu_release_o        (ctu_release),
       .orig_region_ready_i  (orig_region_ready),
+      .orig_next_ready_i    (orig_next_ready),
       .orig_region_release_o(orig_region_release),
       .ctu_ctx_o            (ctu_ctx),
       .ctu_start_o          (ctu_start),
