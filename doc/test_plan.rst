@@ -7,7 +7,8 @@ Deyang-IMD Test Plan
 
 The engine is verified at the top level by a class-based, constrained-random
 SystemVerilog testbench run in Verilator, and at unit level by testbenches of
-the predictor and the RDO datapath. Every expected value comes from the
+the predictor, the RDO datapath and the mode pruner. Every expected value
+comes from the
 transaction-level reference model in ``dv/model``, which is written from the
 specification, or from checks that derive the value independently of both the
 model and the design. No testbench reads the RTL.
@@ -58,8 +59,10 @@ design that uses such data fails on the stream comparison.
 
 Pictures come from ``dv/tests/cases``, rendered by ``dv/scripts/gen_cases.sh``
 from ffmpeg's lavfi sources (testsrc2, mandelbrot, smptehdbars, a noise filter
-over a flat colour, flat colour and a saturated 10-bit pattern). Sizes with
-partial CTUs are used throughout. Larger pictures and special content (noise,
+over a flat colour, flat colour, flat regions between smptehdbars regions, and
+full-scale patterns: a 10-bit half picture, every sample at full scale, and
+columns and rows alternating between 0 and full scale). Sizes with partial
+CTUs are used throughout. Larger pictures and special content (noise,
 flat and noisy 8×8 blocks, ramps, saturated checkerboards) are synthesized by
 the testbench from the seed.
 
@@ -96,38 +99,94 @@ checks of the done interrupt, BUSY, IRQ_STATUS and the write-one-to-clear.
 
 The default tests are listed in the following table.
 
-=================  ====================================================================
-Test               Stimulus
-=================  ====================================================================
-smoke              testsrc2 200×72, one tile, QP 22 to 37
-partial            mandelbrot 72×136, partial CTUs at the bottom
-noise_qp           noise 136×72 with weights scaled by 50 to 150 %
-qpmap              noise 136×72 with a random delta-QP map of −6 to 6
-backpressure       75 % TREADY on both streams, 30 % RVALID gaps
-tiles2, tiles4     smptehdbars 1032×40 with two and four tiles, 75 % TREADY
-saturated          samples at 0 and full scale, 10-bit samples with noise in
-                   bits 15:10
-regs               ID, VERSION, reset values, PSLVERR on unmapped addresses and
-                   on a configuration write while busy, START while busy ignored
-axi_errors         six beats answered with SLVERR or DECERR, error interrupt
-                   expected and output still bit-exact
-reset_midway       reset under traffic with the AXI slave and sinks running, an
-                   APB access in the first cycle after reset, next job with the
-                   next tag
-reset_twice        two resets under traffic before the final job
-dr*                design-review cases of section 3
-=================  ====================================================================
+===================  ====================================================================
+Test                 Stimulus
+===================  ====================================================================
+smoke                testsrc2 200×72, one tile, QP 22 to 37
+partial              mandelbrot 72×136, partial CTUs at the bottom
+noise_qp             noise 136×72 with weights scaled by 50 to 150 %
+qpmap                noise 136×72 with a random delta-QP map of −6 to 6
+backpressure         75 % TREADY on both streams, 30 % RVALID gaps
+tiles2, tiles4       smptehdbars 1032×40 with two and four tiles, 75 % TREADY
+saturated            samples at 0 and full scale, 10-bit samples with noise in
+                     bits 15:10
+regs                 ID, VERSION, reset values, PSLVERR on unmapped addresses and
+                     on a configuration write while busy, START while busy ignored
+axi_errors           six beats answered with SLVERR or DECERR, error interrupt
+                     expected and output still bit-exact
+reset_midway         reset under traffic with the AXI slave and sinks running, an
+                     APB access in the first cycle after reset, next job with the
+                     next tag
+reset_twice          two resets under traffic before the final job
+dr*                  design-review cases of section 3
+flat_blocks          flatmix 168×72, flat 32×32 regions and flat bars, so many
+                     blocks have empty gradient histograms
+saturated_full       every sample at 2^BitDepth − 1, 72×40, and in the 10-bit
+                     variant noise in bits 15:10
+saturated_alternate  columns and rows alternating between 0 and full scale,
+                     one and two samples wide, 136×72
+nxn_bottom_left      4×4 cells of random level and ramp at QP 12, four tiles, so
+                     NxN CUs are chosen and their PUs 1 and 3 predict from
+                     substituted bottom-left samples (fails with fewer than 16
+                     NxN CUs or no such PU in planar or modes 2 to 9)
+edge_modes           straight edges at 45° in both senses and steeper negative
+                     angles across tile and picture edges, four tiles (fails
+                     unless PUs on those edges choose mode 2 and modes 11 to 25)
+chroma_overlap       smooth luma under dense chroma texture at QP 22, one tile,
+                     eight regions, so chroma of a region runs while luma of the
+                     next region is decided (checked through bit-exact output)
+===================  ====================================================================
 
 The long list (``make test-tb-long``) holds four-tile pictures over several
 CTU rows, random tests on eight seeds, the throughput runs and the RD-cost
-runs. The throughput runs use 3840×128 with four tiles, 150-cycle latency and
+runs. The throughput runs use 3840×256 with four tiles, 150-cycle latency and
 25 % TREADY deassertion, with thresholds off and with thresholds on that never
-fire. They print the cycles per CTU from START to the done interrupt and fail
-above the required 4,600.
-``rdcost`` runs the smoke picture at QP 22, 27, 32 and 37 through the design,
-bit-exact against the fast model, and fails when the summed RD cost is more
-than 8 % above the model's exhaustive search. ``rdcost_model`` measures the
-same gap on the model alone.
+fire. The steady-state window opens when the first CTU row has left both
+streams and closes when the last row starts on a stream. At both points the
+test reads JOB_CYCLES and PRED_BUSY over APB. It fails when the window takes
+more than 4,600 cycles per CTU that left both streams, when the predictor is
+busy in less than 85 % of the window's cycles, when a counter reads zero while
+BUSY is high, and when JOB_CYCLES disagrees with the testbench's own count. The
+cycles per CTU from START to the done interrupt are checked against 4,600 as
+well. ``make test-tb-long`` collects these lines, and the design's ``PERF``
+lines where they are printed, in ``build/tb/perf_summary_8b.txt`` and
+``_10b.txt``.
+``rdcost`` runs the testsrc2, mandelbrot, smptehdbars and noise pictures of
+section 1.1 at QP 22, 27, 32 and 37 through the design, bit-exact against the
+fast model, and prints the summed RD cost of every picture and QP against the
+model's exhaustive search (all 35 luma modes, all five chroma modes, every
+split, no early termination). It fails when the sum over the four pictures at
+one QP is more than 8 % above the exhaustive sum. ``rdcost_model`` measures the
+same gap on the model alone and also prints the fast search without the pruner
+modes. ``make test-rdcost`` runs both tests in both variants and prints the
+tables.
+
+The following table gives the summed RD cost above the exhaustive search,
+measured by ``make test-rdcost``. The design column holds the design with its
+pruner, bit-exact against the fast model. The second column is the same fast
+search without pruner modes, as the design was before the pruner was built.
+
+=====  ==============  ==============  ==============  ==============
+QP     8-bit design    8-bit without   10-bit design   10-bit without
+=====  ==============  ==============  ==============  ==============
+22     5.28 %          30.40 %         4.85 %          26.39 %
+27     4.20 %          28.97 %         3.41 %          24.37 %
+32     2.93 %          29.68 %         2.59 %          28.01 %
+37     3.39 %          31.20 %         2.55 %          30.96 %
+=====  ==============  ==============  ==============  ==============
+
+The sums are dominated by the noise picture, whose fast search is within 2 %
+of the exhaustive search. Single pictures are further away at QP 22: smptehdbars by 20.56 % (8-bit) and 15.90 % (10-bit),
+testsrc2 by 10.64 % and 9.19 %.
+
+Covergroups (``dv/tb/dy_tb_cov.svh``) are sampled from every syntax record the
+scoreboard receives: the luma mode at every PU size and its MPM index, the
+chroma mode, its syntax value and block size, the split flag of every unforced
+32×32 and 16×16 node, the partition of every 8×8 CU, and every forced node with
+the number of its children inside the picture. ``make test-tb-cov`` runs the
+default list in both variants, merges the coverage files with
+``verilator_coverage`` and prints the empty bins with
+``dv/scripts/cov_report.py``.
 
 The self-test list (``make test-tb-selftest``) checks the testbench itself.
 ``replay_*`` plays the model's beats into the sinks in place of the design and
@@ -147,7 +206,8 @@ DR-01   ``dr01_w104`` and ``dr01_h112`` (widths 40 and 8 above a multiple of 64,
         heights 56 and 112, so forced 32×32 and 16×16 nodes), each also with
         random thresholds (``_th``), and ``dr01_w1064`` with four tiles and
         firing thresholds. Bit-exact against the model within the watchdog.
-DR-02   ``perf_4k_off`` and ``perf_4k_never`` report cycles per CTU.
+DR-02   ``perf_4k_off`` and ``perf_4k_never`` report cycles per CTU and
+        predictor busy in steady state.
 DR-03   ``reset_midway`` and ``reset_twice``. Cut packets are dropped by the
         sinks, stale read data of the earlier job keeps arriving after the
         reset, and the next job must be bit-exact.
@@ -160,11 +220,17 @@ DR-05   ``dr05_reject`` (960 wide, four tiles) expects the error interrupt and
 DR-06   ``dr06_load`` loads four tiles with flat and noisy blocks at QP 22, so
         4×4 children commit while parents' passes wait. Checked through
         bit-exact output only.
-DR-07   ``dr07_fire`` sets TH16 to its maximum, so every 16×16 node stops with
-        children in flight, and TH32 and TH8 to values that fire on part of
-        the picture.
-DR-08   ``dr08_flat_stall`` streams flat content with 20 % and 10 % TREADY and
-        a 3,000-cycle stall of both streams.
+DR-07   ``dr07_fire`` runs four tiles of 16×16 patches (flat, ramp, weak and
+        strong noise) at QP 27 with thresholds that fire on part of the nodes
+        of every level. The test fails unless every level fires on some but
+        not all of its nodes, counted from the model's decisions. Whether a
+        child is in flight when its parent resolves is not visible at the
+        ports.
+DR-08   ``dr08_flat_stall`` streams a flat picture with one noisy 8×8 block
+        in about 24, with both streams held off again and again for 1,000
+        to 4,000 cycles. It fails unless at least a quarter of the 32×32 and
+        16×16 nodes resolve unsplit without a threshold, and unless each
+        stream was held off with TVALID high for at least 4,000 cycles.
 DR-09   ``dr09_qpy`` alternates the map between 0 and +4 at every CTU on
         content with flat regions, and ``dr09_extremes`` drives the QP clip.
         The region QpY is compared with the model and with the structural
@@ -217,7 +283,52 @@ slot for all tiles and planes.
 of another tile. The 4×4 behind the 32×32 must return within 8 cycles of its
 latency alone.
 
-4.3 Floating-Point Reference
+``full_rate`` writes the predictions of 32 luma 8×8 TUs and two luma 32×32
+TUs ahead and then sends the requests back to back, so both lanes run at
+once. Each lane must deliver its 128 beats on 128 consecutive cycles on its
+own port, with every beat on the port of its lane. ``behind`` queues a 16×16
+and a chroma 8×8 behind a 32×32 and a chroma 8×8 behind a 16×16 in the
+large-TU lane, so the lane starts a smaller TU right after the last beat of
+a larger one.
+
+
+4.3 Mode Pruner
+---------------
+
+``dv/unit/pruner`` drives ``dy_pruner`` as the fetch and the neighbor manager
+do. It claims CTUs round-robin over the tiles, writes every in-picture luma
+word of the oldest claim (in raster or random order, with gaps) and pulses
+``filled_i`` with the last word or up to three cycles later. Per tile it waits
+for ``ctu_ready_o``, reads the modes at every 4×4 position of the CTU in random
+order, and pulses ``ctu_done_i`` with the last read or after a random wait.
+Every answer is compared two cycles after its request with the model's
+``dy_model_pruner`` over the whole picture, valid bits always and modes where
+valid, and the answer must hold until the next one. The testbench also fails
+when ``ctu_ready_o`` rises for a tile with no claimed CTU or falls without a
+done pulse.
+
+The tests are listed in the following table.
+
+==========  ===================================================================
+Test        Stimulus
+==========  ===================================================================
+cases       every picture of section 1.1, one to four tiles, light gaps
+directed    one pattern per 32×32 region: edges, both diagonals, flat and
+            full-scale regions, alternating columns, rows and checkerboards,
+            ramps against every angle step, with partial regions
+random      six jobs of random size, content, tile count and gaps
+stall       slow consumers, so both banks of every tile stay full and claims
+            wait, then writes with 60 % gaps
+restart     ``start_i`` with CTUs still held, ``ctu_ready_o`` must clear, then
+            a whole job
+reset       reset under traffic, ``ctu_ready_o`` low after it, then a whole job
+==========  ===================================================================
+
+The protocol is taken from the port table and section 2.4 of the
+microarchitecture document. ``make test-unit`` builds and runs them in both
+variants.
+
+4.4 Floating-Point Reference
 ----------------------------
 
 ``dv/unit/rdo/dct_bound.py`` computes the specification's forward transforms
@@ -306,16 +417,18 @@ the run. An entry leaves the list when its test passes.
 
 The following checks are not in place yet:
 
-* The scoreboard counts the chosen luma mode at every PU size and prints how
-  many of the 140 pairs were hit, but no covergroup is written and no line,
-  branch or cover-point coverage is collected or merged over tests.
-* Predictor busy, the 4×4 loop latency distribution and the late unsplit
-  costs of DR-11 need internal signals and are not measured. The throughput
-  runs report cycles per CTU only.
+* Covergroups are collected (section 2), but no line or branch coverage is
+  collected or merged over tests.
+* Mode 34 cannot be chosen at the top level. No pruner bin is 34, and no MPM
+  derived from a neighbor's mode is 34 unless that mode is 34, so mode 34
+  is exercised by the predictor unit test only. ``edge_modes`` counts it but
+  does not require it.
+* A child in flight when its parent resolves (DR-07), and chroma of one
+  region overlapping luma of the next, are not visible at the ports.
+  ``dr07_fire`` and ``chroma_overlap`` make them likely and check the output.
 * DR-06 and DR-08 are checked only through bit-exact output. Their assertions
   on capture order and copy count belong to the RTL.
 * The first error address of an AXI error response has no register in the
   interface document and is not checked.
-* The pruner has no unit testbench, because the current design has no pruner.
 * The unit testbenches run one PU or a few requests at a time on one tile's
   buffers and do not interleave tiles.

@@ -5,8 +5,8 @@
 TB_BUILD       := $(BUILD)/tb
 TB_JOBS        ?= 4
 TB_OPT         ?=
-TB_FLAGS        = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(TB_JOBS) \
-                  $(if $(TB_OPT),$(foreach opt,FAST SLOW GLOBAL,-MAKEFLAGS OPT_$(opt)=$(TB_OPT)))
+TB_FLAGS        = --binary --timing --assert --coverage-user -Wno-fatal -Wno-lint -Wno-style \
+                  -j $(TB_JOBS) $(if $(TB_OPT),$(foreach opt,FAST SLOW GLOBAL,-MAKEFLAGS OPT_$(opt)=$(TB_OPT)))
 TB_RUN         := bash dv/scripts/run_tests.sh
 TB_KNOWN       := dv/tb/known_issues.list
 TB_MODEL       := +incdir+dv/model dv/model/dy_model_pkg.sv
@@ -15,10 +15,11 @@ TB_DEFINE_10b  := -DDY_VARIANT_10B
 
 UNIT_PRED_SRC  := rtl/pkg/dy_pkg.sv -y rtl/pred -y rtl/common
 UNIT_RDO_SRC   := rtl/pkg/dy_pkg.sv rtl/rdo/dy_rdo_pkg.sv -y rtl/rdo -y rtl/common
+UNIT_PRUNE_SRC := rtl/pkg/dy_pkg.sv $(wildcard rtl/pruner/*_pkg.sv) -y rtl/pruner -y rtl/common
 
 # The build targets are pattern rules, which make skips for phony targets, so
 # only the test targets are declared phony
-.PHONY: test-tb test-tb-long test-tb-selftest test-unit test-dct
+.PHONY: test-tb test-tb-long test-tb-selftest test-tb-cov test-rdcost test-unit test-dct
 
 # -----------------------------------------------------------------------------
 # Top-level testbench, one model per variant, tests chosen by plusargs
@@ -34,14 +35,48 @@ test-tb: $(addprefix test-tb-,$(VARIANTS))
 test-tb-%: tb-build-%
 	$(TB_RUN) $(TB_BUILD)/tb_$*/dy_tb_$* dv/tb/tests.list $(TB_BUILD)/logs_$* $(TB_KNOWN)
 
+# Throughput lines of the perf tests, with the PERF lines of the design's
+# monitor where it prints them
+define perf-summary
+for log in $(TB_BUILD)/logs_$(1)/perf_*.log; do \
+  echo "== $$log"; \
+  grep -e '^performance:' -e '^PERF ' -e '^TEST ' "$$log"; \
+  grep -q '^PERF ' "$$log" || echo "no PERF lines in this log"; \
+done > $(TB_BUILD)/perf_summary_$(1).txt; cat $(TB_BUILD)/perf_summary_$(1).txt
+endef
+
+# The throughput runs take several minutes each on a loaded machine
 test-tb-long: $(addprefix tb-build-,$(VARIANTS))
-	$(TB_RUN) $(TB_BUILD)/tb_8b/dy_tb_8b dv/tb/tests_long.list $(TB_BUILD)/logs_8b $(TB_KNOWN)
-	$(TB_RUN) $(TB_BUILD)/tb_10b/dy_tb_10b dv/tb/tests_long.list $(TB_BUILD)/logs_10b $(TB_KNOWN)
+	TEST_TIMEOUT=1800 $(TB_RUN) $(TB_BUILD)/tb_8b/dy_tb_8b dv/tb/tests_long.list $(TB_BUILD)/logs_8b $(TB_KNOWN); \
+	  status=$$?; $(call perf-summary,8b); exit $$status
+	TEST_TIMEOUT=1800 $(TB_RUN) $(TB_BUILD)/tb_10b/dy_tb_10b dv/tb/tests_long.list $(TB_BUILD)/logs_10b $(TB_KNOWN); \
+	  status=$$?; $(call perf-summary,10b); exit $$status
 
 test-tb-selftest: $(addprefix test-selftest-,$(VARIANTS))
 
 test-selftest-%: tb-build-%
 	$(TB_RUN) $(TB_BUILD)/tb_$*/dy_tb_$* dv/tb/tests_selftest.list $(TB_BUILD)/logs_selftest_$* $(TB_KNOWN)
+
+# Covergroup bins over the default list, read from the merged coverage files
+test-tb-cov: test-tb
+	for variant in $(VARIANTS); do \
+	  files=$$(awk -v dir=$(TB_BUILD)/logs_$$variant '!/^#/ && NF >= 2 { print dir "/" $$1 "_" $$2 ".dat" }' dv/tb/tests.list); \
+	  verilator_coverage --write $(TB_BUILD)/cov_$$variant.dat $$files || exit 1; \
+	  echo "Covergroups, $$variant variant, default list"; \
+	  $(PYTHON) dv/scripts/cov_report.py $(TB_BUILD)/cov_$$variant.dat || exit 1; \
+	done
+
+# Summed RD cost against the exhaustive search, per source and QP
+test-rdcost: $(addprefix tb-build-,$(VARIANTS))
+	status=0; \
+	for variant in $(VARIANTS); do \
+	  TEST_TIMEOUT=3600 $(TB_RUN) $(TB_BUILD)/tb_$$variant/dy_tb_$$variant dv/tb/tests_rdcost.list \
+	    $(TB_BUILD)/logs_$$variant $(TB_KNOWN) || status=1; \
+	  for test in rdcost_35 rdcost_model_36; do \
+	    grep -h -e "^rdcost:" -e "^ERROR" $(TB_BUILD)/logs_$$variant/$$test.log || status=1; \
+	  done; \
+	done; \
+	exit $$status
 
 # -----------------------------------------------------------------------------
 # Unit testbenches
@@ -57,13 +92,22 @@ unit-build-rdo-%:
 	$(VERILATOR) $(TB_FLAGS) $(TB_DEFINE_$*) --top-module dy_unit_rdo_tb $(UNIT_RDO_SRC) \
 	  $(TB_MODEL) dv/unit/rdo/dy_unit_rdo_tb.sv -Mdir $(TB_BUILD)/unit_rdo_$* -o dy_unit_rdo_$*
 
-test-unit: test-dct $(addprefix test-unit-pred-,$(VARIANTS)) $(addprefix test-unit-rdo-,$(VARIANTS))
+unit-build-pruner-%:
+	mkdir -p $(TB_BUILD)
+	$(VERILATOR) $(TB_FLAGS) $(TB_DEFINE_$*) --top-module dy_unit_pruner_tb $(UNIT_PRUNE_SRC) \
+	  $(TB_MODEL) dv/unit/pruner/dy_unit_pruner_tb.sv -Mdir $(TB_BUILD)/unit_pruner_$* \
+	  -o dy_unit_pruner_$*
+
+test-unit: test-dct $(foreach unit,pred rdo pruner,$(addprefix test-unit-$(unit)-,$(VARIANTS)))
 
 test-unit-pred-%: unit-build-pred-%
 	$(TB_RUN) $(TB_BUILD)/unit_pred_$*/dy_unit_pred_$* dv/unit/pred/tests.list $(TB_BUILD)/logs_unit_pred_$* $(TB_KNOWN)
 
 test-unit-rdo-%: unit-build-rdo-%
 	$(TB_RUN) $(TB_BUILD)/unit_rdo_$*/dy_unit_rdo_$* dv/unit/rdo/tests.list $(TB_BUILD)/logs_unit_rdo_$* $(TB_KNOWN)
+
+test-unit-pruner-%: unit-build-pruner-%
+	$(TB_RUN) $(TB_BUILD)/unit_pruner_$*/dy_unit_pruner_$* dv/unit/pruner/tests.list $(TB_BUILD)/logs_unit_pruner_$* $(TB_KNOWN)
 
 test-dct:
 	$(PYTHON) dv/unit/rdo/dct_bound.py

@@ -55,13 +55,14 @@ module dy_pred
   localparam int unsigned CtxDepth = 3;
   localparam int unsigned OutDepth = 6;
   localparam int unsigned RateWidth = LambdaSatdW;
+  localparam int unsigned PartWidth = SampleWidth + 3;
+  localparam int unsigned DcWidth = PartWidth + 4;
   localparam int unsigned ResidualWidth = SampleWidth + 1;
-  localparam int unsigned CreditWidth = 3;
   localparam int unsigned NumRdoCand = Cfg.NumRdoCand;
 
   typedef logic [RateWidth-1:0] rate_t;
+  typedef logic [PartWidth-1:0] part_t;
   typedef logic [ResidualWidth-1:0] residual_t;
-  typedef logic [CreditWidth-1:0] credit_t;
   typedef logic [2:0] beat_index_t;
 
   typedef enum logic [1:0] {
@@ -92,6 +93,9 @@ module dy_pred
     dy_sample_t       top_right;
     dy_sample_t       bottom_left;
     dy_sample_t       dc_value;
+    part_t [7:0]      dc_part;
+    dy_lambda_satd_t  lambda_satd;
+    dy_weight_t [1:0] bits;
     rate_t [1:0]      rate;
     dy_mode_t [2:0]   mpm;
     logic [2:0]       num;
@@ -187,14 +191,13 @@ module dy_pred
       .MainSize (MainSize),
       .PairLow  (PairLow),
       .PairSize (PairSize),
-      .RateWidth(RateWidth)
+      .PartWidth(PartWidth)
   ) u_ctx (
       .kind_i        (build_pass_q.kind),
       .level_i       (build_pass_q.level),
       .cand_i        (build_pass_q.cand),
       .mode_i        (build_pass_q.mode),
       .ref_i         (ref_rsp_i),
-      .lambda_satd_i (ctu_ctx_i[build_pass_q.tile].lambda_satd),
       .weight_mpm0_i (weights_i.mpm0),
       .weight_mpm12_i(weights_i.mpm12),
       .weight_rem_i  (weights_i.rem),
@@ -212,14 +215,17 @@ module dy_pred
       .corner_o      (ctx_in.info.corner),
       .top_right_o   (ctx_in.info.top_right),
       .bottom_left_o (ctx_in.info.bottom_left),
-      .dc_value_o    (ctx_in.info.dc_value),
-      .rate_o        (ctx_in.info.rate)
+      .dc_part_o     (ctx_in.info.dc_part),
+      .bits_o        (ctx_in.info.bits)
   );
 
   always_comb begin
-    ctx_in.info.pass = build_pass_q;
-    ctx_in.info.mpm  = ref_rsp_i.cand.mpm;
-    ctx_in.info.num  = ref_rsp_i.cand.num;
+    ctx_in.info.pass        = build_pass_q;
+    ctx_in.info.lambda_satd = ctu_ctx_i[build_pass_q.tile].lambda_satd;
+    ctx_in.info.dc_value    = '0;
+    ctx_in.info.rate        = '0;
+    ctx_in.info.mpm         = ref_rsp_i.cand.mpm;
+    ctx_in.info.num         = ref_rsp_i.cand.num;
     for (int h = 0; h < 2; h++) begin
       ctx_in.info.mode_info[h].planar   = build_planar[h];
       ctx_in.info.mode_info[h].dc       = build_dc[h];
@@ -268,130 +274,47 @@ module dy_pred
   // Beat issue
   // ===========================================================================
 
-  logic                       current_valid_q;
-  pass_info_t                 current_q;
-  beat_index_t                current_index_q;
-  logic                       beat_valid;
-  pass_info_t                 beat_info;
-  beat_index_t                beat_index;
-  beat_t                      beat;
-  logic        [         4:0] origin_x;
-  logic        [         4:0] origin_y;
-  logic        [         1:0] beat_pushes;
-  logic                       credit_ok;
-  logic                       issue;
-  credit_t                    credit_q;
-  credit_t                    credit_drained;
-  dy_sample_t  [MainSize-1:0] main_q;
-  dy_sample_t  [PairSize-1:0] pair_q;
-  logic                       quad_q;
+  logic                      issue;
+  beat_t                     beat;
+  logic       [         4:0] origin_x;
+  logic       [         4:0] origin_y;
+  dy_sample_t [MainSize-1:0] next_main_q;
+  dy_sample_t [PairSize-1:0] next_pair_q;
+  dy_sample_t [MainSize-1:0] main_q;
+  dy_sample_t [PairSize-1:0] pair_q;
 
-  assign beat_valid = current_valid_q || ctx_valid;
-  assign beat_info  = current_valid_q ? current_q : ctx_head.info;
-  assign beat_index = current_valid_q ? current_index_q : '0;
-
-  // Beat origin in the block
-  always_comb begin
-    logic [1:0] strip;
-    strip    = beat_info.pass.strip;
-    origin_x = '0;
-    origin_y = '0;
-    case (beat_info.pass.level)
-      Level4: begin
-        origin_x = '0;
-        origin_y = '0;
-      end
-      Level8: begin
-        origin_y = {2'd0, beat_index[0], 2'd0};
-      end
-      Level16: begin
-        if (beat_info.rmd) begin
-          origin_x = {1'b0, beat_index[1], 3'd0};
-          origin_y = {1'b0, beat_index[2], beat_index[0], 2'd0};
-        end else begin
-          origin_y = {1'b0, beat_index, 1'b0};
-        end
-      end
-      default: begin
-        if (beat_info.rmd) begin
-          origin_x = {beat_index[2:1], 3'd0};
-          origin_y = {strip, beat_index[0], 2'd0};
-        end else begin
-          origin_y = {strip, beat_index};
-        end
-      end
-    endcase
-  end
-
-  always_comb begin
-    beat.info    = beat_info;
-    beat.wr_beat = {2'd0, beat_index};
-    if (!beat_info.rmd && beat_info.pass.level == Level32) begin
-      beat.wr_beat = {beat_info.pass.strip, beat_index};
-    end
-    beat.last = (beat_index == beat_info.last_beat);
-    beat.push = !beat_info.rmd || (beat_info.pass.level <= Level8);
-    beat.pushes_two = beat_info.quad && beat_info.second;
-    beat.bottom = beat_index[0];
-    beat.add_rate   = beat_info.quad
-                    || (beat_index == 3'd1
-                        && (beat_info.pass.level != Level32 || beat_info.pass.strip == 2'd0));
-    beat_pushes = beat.push ? (beat.pushes_two ? 2'd2 : 2'd1) : 2'd0;
-  end
-
-  // The output FIFO drains one write per cycle and has no back pressure.
-  // credit_q predicts its occupancy, counted in writes, when the beat issued
-  // now reaches it, so a beat issues only if that write still fits.
-  assign credit_drained = credit_q - credit_t'(credit_q != '0);
-  assign credit_ok      = (32'(credit_drained) + 32'(beat_pushes)) <= OutDepth - 1;
-
-  assign md_req_valid_o = beat_valid && credit_ok && beat_info.rmd;
-  assign issue          = beat_valid && credit_ok && (!beat_info.rmd || md_req_ready_i);
-  assign ctx_pop        = issue && !current_valid_q;
-
-  always_comb begin
-    md_req_o.tile  = beat_info.pass.tile;
-    md_req_o.plane = PlaneY;
-    md_req_o.blk_x = beat_info.pass.x4[3:1] + origin_x[4:3];
-    md_req_o.blk_y = beat_info.pass.y4 + 4'(origin_y[4:2]);
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      current_valid_q <= 1'b0;
-      current_index_q <= '0;
-      credit_q        <= '0;
-    end else begin
-      credit_q <= credit_drained + (issue ? credit_t'(beat_pushes) : '0);
-      if (issue) begin
-        if (beat.last) begin
-          current_valid_q <= 1'b0;
-        end else begin
-          current_valid_q <= 1'b1;
-          current_index_q <= beat_index + 3'd1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (ctx_pop) begin
-      current_q <= ctx_head.info;
-      main_q    <= ctx_head.main;
-      pair_q    <= ctx_head.pair;
-      quad_q    <= ctx_head.info.quad;
-    end
-  end
+  dy_pred_issue #(
+      .info_t  (pass_info_t),
+      .beat_t  (beat_t),
+      .OutDepth(OutDepth)
+  ) u_issue (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .ctx_valid_i   (ctx_valid),
+      .ctx_info_i    (ctx_head.info),
+      .ctx_pop_o     (ctx_pop),
+      .md_req_valid_o(md_req_valid_o),
+      .md_req_ready_i(md_req_ready_i),
+      .md_req_o      (md_req_o),
+      .issue_o       (issue),
+      .beat_o        (beat),
+      .origin_x_o    (origin_x),
+      .origin_y_o    (origin_y)
+  );
 
   // ===========================================================================
   // Beat pipeline
   // ===========================================================================
 
-  // Stages: tap (m), product (p), sample (s), residual (r)
-  logic  m_valid_q;
-  logic  p_valid_q;
-  logic  s_valid_q;
-  logic  r_valid_q;
+  // Stages: index (x), tap (m), product (p), sample (s), residual (r)
+  logic x_valid_q;
+  logic m_valid_q;
+  logic p_valid_q;
+  logic s_valid_q;
+  logic r_valid_q;
+  beat_t x_beat_q;
+  logic [4:0] x_origin_x_q;
+  logic [4:0] x_origin_y_q;
   beat_t m_beat_q;
   beat_t p_beat_q;
   beat_t s_beat_q;
@@ -399,13 +322,15 @@ module dy_pred
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      x_valid_q <= 1'b0;
       m_valid_q <= 1'b0;
       p_valid_q <= 1'b0;
       s_valid_q <= 1'b0;
       r_valid_q <= 1'b0;
       busy_o    <= 1'b0;
     end else begin
-      m_valid_q <= issue;
+      x_valid_q <= issue;
+      m_valid_q <= x_valid_q;
       p_valid_q <= m_valid_q;
       s_valid_q <= p_valid_q;
       r_valid_q <= s_valid_q;
@@ -413,12 +338,39 @@ module dy_pred
     end
   end
 
+  // DC value and mode-bit rates of the pass, finished in the tap stage
+  logic       [DcWidth-1:0] dc_sum;
+  dy_sample_t               dc_value;
+  rate_t      [        1:0] rate;
+
+  always_comb begin
+    dc_sum = DcWidth'(7'd4 << m_beat_q.info.pass.level);
+    for (int part = 0; part < 8; part++) begin
+      dc_sum = dc_sum + DcWidth'(m_beat_q.info.dc_part[part]);
+    end
+    dc_value = dy_sample_t'(dc_sum >> (3'(m_beat_q.info.pass.level) + 3'd3));
+
+    for (int h = 0; h < 2; h++) begin
+      logic [LambdaSatdW+WeightWidth-1:0] product;
+      product = (LambdaSatdW + WeightWidth)'(m_beat_q.info.lambda_satd)
+              * (LambdaSatdW + WeightWidth)'(m_beat_q.info.bits[h]);
+      rate[h] = RateWidth'(product >> 12);
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (issue) begin
-      m_beat_q <= beat;
+      x_beat_q     <= beat;
+      x_origin_x_q <= origin_x;
+      x_origin_y_q <= origin_y;
+    end
+    if (x_valid_q) begin
+      m_beat_q <= x_beat_q;
     end
     if (m_valid_q) begin
-      p_beat_q <= m_beat_q;
+      p_beat_q               <= m_beat_q;
+      p_beat_q.info.dc_value <= dc_value;
+      p_beat_q.info.rate     <= rate;
     end
     if (p_valid_q) begin
       s_beat_q <= p_beat_q;
@@ -428,91 +380,101 @@ module dy_pred
     end
   end
 
+  // Pass references. The next pass can issue before the last beat of the
+  // previous one reaches the tap stage, so its references wait one stage in
+  // a second register.
+  always_ff @(posedge clk_i) begin
+    if (ctx_pop) begin
+      next_main_q <= ctx_head.main;
+      next_pair_q <= ctx_head.pair;
+    end
+    if (x_valid_q && x_beat_q.wr_beat[2:0] == '0) begin
+      main_q <= next_main_q;
+      pair_q <= next_pair_q;
+    end
+  end
+
   // ===========================================================================
   // Sample lanes
   // ===========================================================================
 
-  dy_sample_t [MainSize-1:0] pair_expanded;
-  dy_sample_t [MainSize-1:0] upper_main;
-  dy_sample_t [NumLanes-1:0] sample;
+  logic       [NumLanes-1:0][4:0] lane_x;
+  logic       [NumLanes-1:0][4:0] lane_y;
+  dy_sample_t [NumLanes-1:0]      sample;
 
   always_comb begin
-    pair_expanded = '0;
-    pair_expanded[MainLow-PairLow+:PairSize] = pair_q;
-  end
-
-  assign upper_main = quad_q ? pair_expanded : main_q;
-
-  for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane
-    logic [4:0] lane_x;
-    logic [4:0] lane_y;
-    mode_info_t lane_mode;
-
-    always_comb begin
-      case (beat_info.shape)
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      case (x_beat_q.info.shape)
         ShapeQuad: begin
-          lane_x = 5'(lane % 4);
-          lane_y = 5'((lane % 16) / 4);
+          lane_x[lane] = 5'(lane % 4);
+          lane_y[lane] = 5'((lane % 16) / 4);
         end
         ShapeEight: begin
-          lane_x = 5'(lane % 8);
-          lane_y = 5'(lane / 8);
+          lane_x[lane] = 5'(lane % 8);
+          lane_y[lane] = 5'(lane / 8);
         end
         ShapeSixteen: begin
-          lane_x = 5'(lane % 16);
-          lane_y = 5'(lane / 16);
+          lane_x[lane] = 5'(lane % 16);
+          lane_y[lane] = 5'(lane / 16);
         end
         default: begin
-          lane_x = 5'(lane);
-          lane_y = 5'd0;
+          lane_x[lane] = 5'(lane);
+          lane_y[lane] = 5'd0;
         end
       endcase
-      lane_x = lane_x + origin_x;
-      lane_y = lane_y + origin_y;
-      lane_mode = (lane >= HalfLanes && beat_info.quad) ? beat_info.mode_info[1]
-                                                         : beat_info.mode_info[0];
+      lane_x[lane] = lane_x[lane] + x_origin_x_q;
+      lane_y[lane] = lane_y[lane] + x_origin_y_q;
     end
-
-    dy_pred_lane #(
-        .Cfg     (Cfg),
-        .MainLow (MainLow),
-        .MainSize(MainSize)
-    ) u_lane (
-        .clk_i         (clk_i),
-        .issue_i       (issue),
-        .x_i           (lane_x),
-        .y_i           (lane_y),
-        .level_i       (beat_info.pass.level),
-        .planar_i      (lane_mode.planar),
-        .dc_i          (lane_mode.dc),
-        .vertical_i    (lane_mode.vertical),
-        .angle_i       (lane_mode.angle),
-        .edge_filter_i (beat_info.edge_filter),
-        .tap_en_i      (m_valid_q),
-        .main_i        ((lane >= HalfLanes) ? upper_main : main_q),
-        .product_en_i  (p_valid_q),
-        .top_right_i   (p_beat_q.info.top_right),
-        .bottom_left_i (p_beat_q.info.bottom_left),
-        .sample_en_i   (s_valid_q),
-        .sample_level_i(s_beat_q.info.pass.level),
-        .corner_i      (s_beat_q.info.corner),
-        .dc_value_i    (s_beat_q.info.dc_value),
-        .sample_o      (sample[lane])
-    );
   end
+
+  dy_pred_array #(
+      .Cfg     (Cfg),
+      .MainLow (MainLow),
+      .MainSize(MainSize),
+      .PairLow (PairLow),
+      .PairSize(PairSize)
+  ) u_array (
+      .clk_i         (clk_i),
+      .index_en_i    (x_valid_q),
+      .x_i           (lane_x),
+      .y_i           (lane_y),
+      .level_i       (x_beat_q.info.pass.level),
+      .quad_i        (x_beat_q.info.quad),
+      .planar_i      ({x_beat_q.info.mode_info[1].planar, x_beat_q.info.mode_info[0].planar}),
+      .dc_i          ({x_beat_q.info.mode_info[1].dc, x_beat_q.info.mode_info[0].dc}),
+      .vertical_i    ({x_beat_q.info.mode_info[1].vertical, x_beat_q.info.mode_info[0].vertical}),
+      .angle_i       ({x_beat_q.info.mode_info[1].angle, x_beat_q.info.mode_info[0].angle}),
+      .edge_filter_i (x_beat_q.info.edge_filter),
+      .tap_en_i      (m_valid_q),
+      .tap_quad_i    (m_beat_q.info.quad),
+      .main_i        (main_q),
+      .pair_i        (pair_q),
+      .product_en_i  (p_valid_q),
+      .top_right_i   (p_beat_q.info.top_right),
+      .bottom_left_i (p_beat_q.info.bottom_left),
+      .sample_en_i   (s_valid_q),
+      .sample_level_i(s_beat_q.info.pass.level),
+      .corner_i      (s_beat_q.info.corner),
+      .dc_value_i    (s_beat_q.info.dc_value),
+      .sample_o      (sample)
+  );
 
   // ===========================================================================
   // Originals
   // ===========================================================================
 
-  // The MD store answers in the product stage. Two registers line the
+  // The MD store answers in the tap stage. Three registers line the
   // originals up with the predicted samples.
+  dy_md_rsp_t orig_p_q;
   dy_md_rsp_t orig_s_q;
   dy_md_rsp_t orig_r_q;
 
   always_ff @(posedge clk_i) begin
     if (md_rsp_valid_i) begin
-      orig_s_q <= md_rsp_i;
+      orig_p_q <= md_rsp_i;
+    end
+    if (p_valid_q && p_beat_q.info.rmd) begin
+      orig_s_q <= orig_p_q;
     end
     if (s_valid_q && s_beat_q.info.rmd) begin
       orig_r_q <= orig_s_q;
@@ -680,10 +642,8 @@ module dy_pred
     pass_valid_i && !pass_ready_o |=> pass_valid_i && $stable(pass_i));
   a_ctx_room : assert property (@(posedge clk_i) disable iff (!rst_ni)
     ctx_push |-> ctx_ready);
-  a_md_stable : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    md_req_valid_o && !md_req_ready_i |=> md_req_valid_o && $stable(md_req_o));
   a_md_answer : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    md_rsp_valid_i == (p_valid_q && p_beat_q.info.rmd));
+    md_rsp_valid_i == (m_valid_q && m_beat_q.info.rmd));
   a_out_room : assert property (@(posedge clk_i) disable iff (!rst_ni)
     out_push |-> out_ready);
   a_list_entry : assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -691,8 +651,8 @@ module dy_pred
   a_list_length : assert property (@(posedge clk_i) disable iff (!rst_ni)
     build_valid_q && ctx_in.info.rmd |-> ref_rsp_i.cand.num <= 3'(MaxCand)
                                      && 32'(ref_rsp_i.cand.num) >= NumRdoCand);
-  a_credit_bound : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    32'(credit_q) <= OutDepth - 1 && 32'(out_count) <= OutDepth - 1);
+  a_out_bound : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    32'(out_count) <= OutDepth - 1);
 
   // Writes pushed up to the last beat of each pass, checked at its pass_done
   int unsigned writes_in;
