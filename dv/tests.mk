@@ -6,5 +6,8 @@ include dv/model/model.mk
 include dv/tb/tests.mk
 include dv/mutants/mutants.mk
 
-.PHONY: test
-test: model-selftest model-hevc test-unit test-tb test-tb-selftest
+.PHONY: test check-regs-header
+test: check-regs-header model-selftest model-hevc test-unit test-tb test-tb-selftest
+
+check-regs-header:
+	$(PYTHON) sw/check_regs_header.py

@@ -47,12 +47,20 @@ def field_mask(text):
 
 # Register table of the interface document
 doc = {}
+row = None
 for line in DOC.read_text(encoding="utf-8").splitlines():
     match = ROW.match(line.strip())
     if match:
         offset, indexed, name, _, access, fields = match.groups()
-        doc[name] = {"offset": int(offset, 16), "indexed": bool(indexed),
-                     "access": access, "mask": field_mask(fields), "fields": fields}
+        row = {"offset": int(offset, 16), "indexed": bool(indexed),
+               "access": access, "mask": field_mask(fields), "fields": fields}
+        doc[name] = row
+    elif row and line[:1].isspace() and line.strip().startswith("["):
+        # Fields continued on the next line of the table
+        row["fields"] += " " + line.strip()
+        row["mask"] = field_mask(row["fields"])
+    else:
+        row = None
 if len(doc) < 30:
     fail(f"{DOC.name}: register table not found ({len(doc)} rows read)")
 

@@ -15,8 +15,11 @@
 #define DY_IMD_STATUS                            0x00Cu
 #define DY_IMD_IRQ_ENABLE                        0x010u
 #define DY_IMD_IRQ_STATUS                        0x014u
+#define DY_IMD_ERROR_STATUS                      0x018u
+#define DY_IMD_ERROR_ADDR_LO                     0x01Cu
 #define DY_IMD_JOB_CYCLES                        0x020u
 #define DY_IMD_PRED_BUSY                         0x024u
+#define DY_IMD_ERROR_ADDR_HI                     0x028u
 #define DY_IMD_LUMA_BASE_LO                      0x040u
 #define DY_IMD_LUMA_BASE_HI                      0x044u
 #define DY_IMD_CB_BASE_LO                        0x048u
@@ -81,11 +84,24 @@
 #define DY_IMD_IRQ_STATUS_ERROR_SHIFT            1u
 #define DY_IMD_IRQ_STATUS_ERROR_MASK             0x00000002u
 
+#define DY_IMD_ERROR_STATUS_DESCRIPTOR_SHIFT     0u
+#define DY_IMD_ERROR_STATUS_DESCRIPTOR_MASK      0x00000001u
+#define DY_IMD_ERROR_STATUS_START_BUSY_SHIFT     1u
+#define DY_IMD_ERROR_STATUS_START_BUSY_MASK      0x00000002u
+#define DY_IMD_ERROR_STATUS_AXI_RESPONSE_SHIFT   2u
+#define DY_IMD_ERROR_STATUS_AXI_RESPONSE_MASK    0x00000004u
+
+#define DY_IMD_ERROR_ADDR_LO_ADDR_SHIFT          0u
+#define DY_IMD_ERROR_ADDR_LO_ADDR_MASK           0xFFFFFFFFu
+
 #define DY_IMD_JOB_CYCLES_COUNT_SHIFT            0u
 #define DY_IMD_JOB_CYCLES_COUNT_MASK             0xFFFFFFFFu
 
 #define DY_IMD_PRED_BUSY_COUNT_SHIFT             0u
 #define DY_IMD_PRED_BUSY_COUNT_MASK              0xFFFFFFFFu
+
+#define DY_IMD_ERROR_ADDR_HI_ADDR_SHIFT          0u
+#define DY_IMD_ERROR_ADDR_HI_ADDR_MASK           0x000000FFu
 
 #define DY_IMD_LUMA_BASE_LO_ADDR_SHIFT           0u
 #define DY_IMD_LUMA_BASE_LO_ADDR_MASK            0xFFFFFFFFu

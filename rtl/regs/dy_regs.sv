@@ -50,8 +50,11 @@ module dy_regs
   localparam apb_addr_t AddrStatus       = 12'h00C;
   localparam apb_addr_t AddrIrqEnable    = 12'h010;
   localparam apb_addr_t AddrIrqStatus    = 12'h014;
+  localparam apb_addr_t AddrErrorStatus  = 12'h018;
+  localparam apb_addr_t AddrErrorAddrLo  = 12'h01C;
   localparam apb_addr_t AddrJobCycles    = 12'h020;
   localparam apb_addr_t AddrPredBusy     = 12'h024;
+  localparam apb_addr_t AddrErrorAddrHi  = 12'h028;
   localparam apb_addr_t AddrLumaBaseLo   = 12'h040;
   localparam apb_addr_t AddrLumaBaseHi   = 12'h044;
   localparam apb_addr_t AddrCbBaseLo     = 12'h048;
@@ -112,6 +115,12 @@ module dy_regs
     logic done;
   } irq_bits_t;
 
+  typedef struct packed {
+    logic axi_response;
+    logic start_busy;
+    logic descriptor;
+  } error_bits_t;
+
   // ===========================================================================
   // Storage
   // ===========================================================================
@@ -141,17 +150,15 @@ module dy_regs
 
   irq_bits_t                          irq_enable_q;
   irq_bits_t                          irq_status_q;
+  error_bits_t                        error_status_q;
   state_e                             state_q;
   logic                               start_q;
   logic            [             1:0] settle_q;
   apb_data_t                          job_cycles_q;
   apb_data_t                          pred_busy_q;
 
-  // Kept for an error-address register that the map does not have yet
-  /* verilator lint_off UNUSEDSIGNAL */
   logic                               error_seen_q;
   dy_addr_t                           error_addr_q;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   logic                               pready_q;
   apb_data_t                          prdata_q;
@@ -201,8 +208,11 @@ module dy_regs
       AddrStatus:       read_data = apb_data_t'(state_q != StIdle);
       AddrIrqEnable:    read_data = apb_data_t'(irq_enable_q);
       AddrIrqStatus:    read_data = apb_data_t'(irq_status_q);
+      AddrErrorStatus:  read_data = apb_data_t'(error_status_q);
+      AddrErrorAddrLo:  read_data = error_addr_q[ApbDataWidth-1:0];
       AddrJobCycles:    read_data = job_cycles_q;
       AddrPredBusy:     read_data = pred_busy_q;
+      AddrErrorAddrHi:  read_data = apb_data_t'(error_addr_q[AddrWidth-1:ApbDataWidth]);
       AddrLumaBaseLo:   read_data = luma_base_lo_q;
       AddrLumaBaseHi:   read_data = apb_data_t'(luma_base_hi_q);
       AddrCbBaseLo:     read_data = cb_base_lo_q;
@@ -466,16 +476,35 @@ module dy_regs
   // Job control
   // ===========================================================================
 
-  logic      start_write;
-  logic      check_done;
-  irq_bits_t irq_set;
-  irq_bits_t irq_clear;
+  logic        start_write;
+  logic        check_done;
+  logic        job_start;
+  irq_bits_t   irq_set;
+  irq_bits_t   irq_clear;
+  error_bits_t error_set;
+  error_bits_t error_clear;
 
   assign start_write = access && write && (paddr == AddrCtrl) && pwdata[0];
   assign check_done = (state_q == StCheck) && (settle_q == '0);
+  assign job_start = check_done && descriptor_ok;
+
+  // START while BUSY is reported but raises no interrupt
+  assign error_set.descriptor = check_done && !descriptor_ok;
+  assign error_set.start_busy = start_write && (state_q != StIdle);
+  assign error_set.axi_response = axi_error_i;
+
+  always_comb begin
+    error_clear = '0;
+    if (access && write && (paddr == AddrErrorStatus)) begin
+      error_clear = error_bits_t'(pwdata[2:0]);
+    end
+    if (job_start) begin
+      error_clear = '1;
+    end
+  end
 
   assign irq_set.done = (state_q == StRun) && job_done_i;
-  assign irq_set.error = axi_error_i || (check_done && !descriptor_ok);
+  assign irq_set.error = error_set.descriptor || error_set.axi_response;
   assign irq_clear       = (access && write && (paddr == AddrIrqStatus)) ?
                            irq_bits_t'(pwdata[1:0]) : irq_bits_t'('0);
 
@@ -484,7 +513,7 @@ module dy_regs
       state_q <= StIdle;
       start_q <= 1'b0;
     end else begin
-      start_q <= check_done && descriptor_ok;
+      start_q <= job_start;
       case (state_q)
         StIdle: begin
           if (start_write) begin
@@ -520,10 +549,20 @@ module dy_regs
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      error_status_q <= '0;
+    end else begin
+      error_status_q <= (error_status_q & ~error_clear) | error_set;
+    end
+  end
+
+  // First failing burst of the job, held until the next job starts
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       error_seen_q <= 1'b0;
       error_addr_q <= '0;
-    end else if (check_done && descriptor_ok) begin
+    end else if (job_start) begin
       error_seen_q <= 1'b0;
+      error_addr_q <= '0;
     end else if (axi_error_i && !error_seen_q) begin
       error_seen_q <= 1'b1;
       error_addr_q <= axi_error_addr_i;
@@ -574,6 +613,36 @@ module dy_regs
   assert property (@(posedge clk_i) disable iff (!rst_ni) pred_busy_q <= job_cycles_q);
   a_locked_while_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni) busy_o |=> $stable(job_o));
+  a_start_busy_no_irq :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                                        error_set.start_busy && !error_set.descriptor &&
+                                        !error_set.axi_response && !irq_status_q.error
+                                        |=> !irq_status_q.error);
+  a_error_irq_cause :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
+      irq_status_q.error
+  ) |-> $past(
+      error_set.descriptor || error_set.axi_response
+  ));
+  a_busy_start_ignored :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                                        error_set.start_busy && (state_q == StRun) && !job_done_i
+                                        |=> (state_q == StRun) && !start_q);
+  a_no_axi_error_at_start :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) job_start |-> !axi_error_i);
+  a_job_start_clears_errors :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                                        job_start |=> (error_status_q == '0) && !error_seen_q &&
+                                                      (error_addr_q == '0));
+  a_error_addr_zero_until_seen :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !error_seen_q |-> (error_addr_q == '0));
+  a_error_addr_first_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) error_seen_q && !job_start |=> $stable(
+      error_addr_q
+  ));
+  a_axi_error_recorded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                                        axi_error_i |=> error_status_q.axi_response && error_seen_q);
 `endif
 
 endmodule
