@@ -11,8 +11,11 @@ class dy_tb_apb_agent;
   localparam bit [11:0] RegStatus = 12'h00C;
   localparam bit [11:0] RegIrqEnable = 12'h010;
   localparam bit [11:0] RegIrqStatus = 12'h014;
+  localparam bit [11:0] RegErrorStatus = 12'h018;
+  localparam bit [11:0] RegErrorAddrLo = 12'h01C;
   localparam bit [11:0] RegJobCycles = 12'h020;
   localparam bit [11:0] RegPredBusy = 12'h024;
+  localparam bit [11:0] RegErrorAddrHi = 12'h028;
   localparam bit [11:0] RegLumaBaseLo = 12'h040;
   localparam bit [11:0] RegLumaBaseHi = 12'h044;
   localparam bit [11:0] RegCbBaseLo = 12'h048;
@@ -178,6 +181,16 @@ class dy_tb_apb_agent;
   task start(bit [1:0] irq_enable = 2'b11);
     write(RegIrqEnable, 32'(irq_enable));
     write(RegCtrl, 32'h1);
+  endtask
+
+  // ERROR_STATUS fields
+  localparam bit [31:0] ErrorDescriptor = 32'h1;
+  localparam bit [31:0] ErrorStartBusy = 32'h2;
+  localparam bit [31:0] ErrorAxiResponse = 32'h4;
+
+  task check_error_addr(bit [39:0] expected, string what);
+    check(RegErrorAddrLo, expected[31:0], {"ERROR_ADDR_LO ", what});
+    check(RegErrorAddrHi, 32'(expected[39:32]), {"ERROR_ADDR_HI ", what});
   endtask
 
   task busy(output bit value);

@@ -38,6 +38,7 @@ class dy_tb_axi_slave;
   int unsigned                        crossings;
   int unsigned                        stray_reads;
   int unsigned                        errors_injected;
+  dy_tb_axi_burst                     error_bursts                 [$];
   int unsigned                        errors;
 
   function new(virtual dy_tb_axi_if vif);
@@ -201,6 +202,7 @@ class dy_tb_axi_slave;
           if (error_resp.exists(beats_sent)) begin
             vif.cb.r_resp <= error_resp[beats_sent];
             errors_injected++;
+            if (error_bursts.size() == 0 || error_bursts[$] != head) error_bursts.push_back(head);
           end else begin
             vif.cb.r_resp <= AxiRespOkay;
           end

@@ -100,6 +100,11 @@ class dy_tb_settings;
         width = 200;
         height = 72;
       end
+      "descriptor_errors": begin
+      end
+      "back_to_back": begin
+        watchdog = 60000;
+      end
       "axi_errors": begin
         error_beats = 6;
       end
@@ -917,22 +922,270 @@ class dy_tb_env;
     apb.check(apb.RegVersion, 32'h0001_0000, "VERSION");
     apb.check(apb.RegStatus, 32'h0, "STATUS after reset");
     apb.check(apb.RegTh8, 32'h0, "TH8 after reset");
+    apb.check(apb.RegErrorStatus, 32'h0, "ERROR_STATUS after reset");
+    apb.check_error_addr('0, "after reset");
     apb.read(12'h03C, data, 1'b1);
     apb.write(12'h7F0, 32'h1, 1'b1);
+
+    // Ones written to clear bits set nothing
+    apb.write(apb.RegErrorStatus, 32'hFFFF_FFFF);
+    apb.check(apb.RegErrorStatus, 32'h0, "ERROR_STATUS after writing ones while clear");
 
     // Configuration writes while busy are refused
     run_job(done, 400);
     apb.busy(data[0]);
     if (!data[0]) begin
       error("BUSY low shortly after START");
-    end else begin
-      apb.write(apb.RegPicQp, 32'd40, 1'b1);
-      apb.check(apb.RegPicQp, 32'(job.pic_qp) & 32'h7F, "PIC_QP after a refused write");
-      apb.write(apb.RegCtrl, 32'h1);
+      return;
     end
+    apb.write(apb.RegPicQp, 32'd40, 1'b1);
+    apb.check(apb.RegPicQp, 32'(job.pic_qp) & 32'h7F, "PIC_QP after a refused write");
+    check_ignored_start();
     wait_done(0, done);
     if (!done) return;
     check_end(1'b0);
+
+    // START_BUSY holds after the job and clears only bit by bit
+    apb.check(apb.RegErrorStatus, apb.ErrorStartBusy, "after the job");
+    apb.write(apb.RegErrorStatus, apb.ErrorDescriptor | apb.ErrorAxiResponse);
+    apb.check(apb.RegErrorStatus, apb.ErrorStartBusy, "after clearing the other bits");
+    apb.write(apb.RegErrorStatus, 32'h0);
+    apb.check(apb.RegErrorStatus, apb.ErrorStartBusy, "after writing zero");
+
+    // A START that starts a job clears it, and a clear while busy is served
+    run_job(done, 40);
+    apb.check(apb.RegErrorStatus, 32'h0, "after a START that starts a job");
+    check_ignored_start();
+    apb.write(apb.RegErrorStatus, apb.ErrorStartBusy);
+    apb.check(apb.RegErrorStatus, 32'h0, "after clearing START_BUSY while busy");
+    wait_done(0, done);
+    if (!done) return;
+    check_end(1'b0);
+    apb.check(apb.RegErrorStatus, 32'h0, "after the second job");
+  endtask
+
+  // START while BUSY is ignored and reported without an interrupt
+  task check_ignored_start();
+    bit [31:0] data;
+    apb.write(apb.RegCtrl, 32'h1);
+    repeat (4) @(ctrl.cb);
+    apb.check(apb.RegErrorStatus, apb.ErrorStartBusy, "after START while BUSY");
+    apb.read(apb.RegIrqStatus, data);
+    if (data[1]) error("IRQ_STATUS.ERROR set by START while BUSY");
+    if (ctrl.cb.irq_error) error("irq_error_o raised by START while BUSY");
+    apb.busy(data[0]);
+    if (!data[0]) error("BUSY low after a START written while BUSY");
+  endtask
+
+  // ===========================================================================
+  // AXI read errors
+  // ===========================================================================
+
+  // The slave's latency leaves no error response in the first cycles of a job
+  task run_axi_errors();
+    bit                 done;
+    bit [AddrWidth-1:0] first;
+    axi.error_bursts.delete();
+    run_job(done, 20);
+    apb.check(apb.RegErrorStatus, 32'h0, "after START");
+    apb.check_error_addr('0, "after START");
+    wait_done(0, done);
+    if (!done) return;
+    if (!ctrl.cb.irq_error) error("irq_error_o low after a job with error responses");
+    check_end(1'b1);
+    if (axi.error_bursts.size() < 2) begin
+      error($sformatf(
+            "reach: error responses hit %0d bursts, not two or more", axi.error_bursts.size()));
+      if (axi.error_bursts.size() == 0) return;
+    end
+    first = axi.error_bursts[0].addr;
+    $display("axi_errors: %0d beats answered with an error in %0d bursts, first at %h",
+             axi.errors_injected, axi.error_bursts.size(), first);
+    apb.check(apb.RegErrorStatus, apb.ErrorAxiResponse, "after a job with error responses");
+    apb.check_error_addr(first, "after the job");
+
+    // A clean job clears both at START
+    settings.error_beats = 0;
+    axi.error_bursts.delete();
+    run_job(done, 20);
+    apb.check(apb.RegErrorStatus, 32'h0, "after the next START");
+    apb.check_error_addr('0, "after the next START");
+    wait_done(0, done);
+    if (!done) return;
+    check_end(1'b0);
+    apb.check(apb.RegErrorStatus, 32'h0, "after a job without error responses");
+    apb.check_error_addr('0, "after a job without error responses");
+    if (axi.error_bursts.size() != 0) error("error responses in the job meant to be clean");
+  endtask
+
+  // ===========================================================================
+  // Descriptor check
+  // ===========================================================================
+
+  localparam int NumDescriptorCases = 18;
+
+  // Each case breaks one rule of an otherwise valid descriptor
+  task run_descriptor_errors();
+    dy_tb_job bad;
+    string    what;
+    bit       done;
+    int       qp_min;
+    qp_min = -6 * (int'(bit_depth) - 8);
+    for (int c = 0; c < NumDescriptorCases; c++) begin
+      if (c == NumDescriptorCases - 1) bad = new(960, 64, 4, bit_depth);
+      else bad = new(settings.width, settings.height, settings.tile_cols, bit_depth);
+      if (!bad.randomize()) begin
+        error("job randomization failed");
+        return;
+      end
+      case (c)
+        0: begin
+          what = "width zero";
+          bad.width = 0;
+        end
+        1: begin
+          what = "height zero";
+          bad.height = 0;
+        end
+        2: begin
+          what = "width 4104";
+          bad.width = 4104;
+        end
+        3: begin
+          what = "height 4104";
+          bad.height = 4104;
+        end
+        4: begin
+          what = "width 204";
+          bad.width = 204;
+        end
+        5: begin
+          what = "height 76";
+          bad.height = 76;
+        end
+        6: begin
+          what = "tile columns 0";
+          bad.tile_cols = 0;
+        end
+        7: begin
+          what = "tile columns 5";
+          bad.tile_cols = 5;
+        end
+        8: begin
+          what = "QP below the range";
+          bad.pic_qp = qp_min - 1;
+        end
+        9: begin
+          what = "QP 52";
+          bad.pic_qp = 52;
+        end
+        10: begin
+          what = "luma base off by 8";
+          bad.luma_base += 8;
+        end
+        11: begin
+          what = "Cb base off by 4";
+          bad.cb_base += 4;
+        end
+        12: begin
+          what = "Cr base off by 1";
+          bad.cr_base += 1;
+        end
+        13: begin
+          what = "luma stride off by 8";
+          bad.luma_stride += 8;
+        end
+        14: begin
+          what = "chroma stride off by 2";
+          bad.chroma_stride += 2;
+        end
+        15: begin
+          what = "luma stride below the row size";
+          bad.luma_stride = StrideWidth'((bad.luma_row_bytes() - 1) / 16 * 16);
+        end
+        16: begin
+          what = "chroma stride below the row size";
+          bad.chroma_stride = StrideWidth'((bad.chroma_row_bytes() - 1) / 16 * 16);
+        end
+        default: what = "960 wide with four tile columns";
+      endcase
+
+      // Strides stay valid for a changed width, so only the width is wrong
+      if (c == 2 || c == 4) begin
+        bad.luma_stride   = StrideWidth'(dy_tb_job::round16(bad.luma_row_bytes()));
+        bad.chroma_stride = StrideWidth'(dy_tb_job::round16(bad.chroma_row_bytes()));
+      end
+      check_descriptor_error(bad, what, c < NumDescriptorCases - 1);
+    end
+
+    // DESCRIPTOR is still set, and a valid job clears it
+    run_job(done, 20);
+    apb.check(apb.RegErrorStatus, 32'h0, "after a START that starts a job");
+    wait_done(0, done);
+    if (!done) return;
+    check_end(1'b0);
+  endtask
+
+  task check_descriptor_error(dy_tb_job bad, string what, bit clear);
+    bit              [31:0] data;
+    int unsigned            bursts;
+    longint unsigned        beats;
+    $display("descriptor: %s, %s", what, bad.describe());
+    bursts = axi.bursts;
+    beats  = syn.beats + rec.beats;
+    apb.program_job(bad);
+    apb.start();
+    for (int i = 0; i < 8; i++) begin
+      repeat (20) @(ctrl.cb);
+      apb.read(apb.RegStatus, data);
+      if (data[0]) begin
+        error({"BUSY high after START with ", what});
+        break;
+      end
+    end
+    if (axi.bursts != bursts || syn.beats + rec.beats != beats) begin
+      error({"bus or stream traffic after START with ", what});
+    end
+    if (!ctrl.cb.irq_error) error({"irq_error_o low after START with ", what});
+    apb.read(apb.RegIrqStatus, data);
+    if (data[1:0] != 2'b10) error($sformatf("IRQ_STATUS %b after START with %s", data[1:0], what));
+    apb.check(apb.RegErrorStatus, apb.ErrorDescriptor, {"after START with ", what});
+    apb.write(apb.RegIrqStatus, 32'h3);
+    if (!clear) return;
+    apb.write(apb.RegErrorStatus, apb.ErrorDescriptor);
+    apb.check(apb.RegErrorStatus, 32'h0, {"after clearing DESCRIPTOR, ", what});
+  endtask
+
+  // ===========================================================================
+  // Jobs back to back
+  // ===========================================================================
+
+  task run_back_to_back();
+    string sources[5] = '{"ramp", "noise", "patches", "diagonal", "flat"};
+    int unsigned sizes[5][3] = '{
+        '{200, 72, 1},
+        '{520, 24, 2},
+        '{1024, 8, 4},
+        '{136, 40, 1},
+        '{776, 16, 3}
+    };
+    int qps[5] = '{22, 37, 45, 12, 30};
+    bit done;
+    for (int j = 0; j < 5; j++) begin
+      settings.source    = sources[j];
+      settings.synthetic = 1;
+      settings.width     = sizes[j][0];
+      settings.height    = sizes[j][1];
+      settings.tile_cols = sizes[j][2];
+      settings.pic_qp    = qps[j];
+      settings.qpmap     = j == 3 ? "random" : "off";
+      run_job(done);
+      if (!done) begin
+        error($sformatf("no done interrupt for job %0d", j));
+        return;
+      end
+      check_end(1'b0);
+    end
   endtask
 
   // ===========================================================================
@@ -963,6 +1216,21 @@ class dy_tb_env;
       check_registers();
       return;
     end
+    case (settings.name)
+      "axi_errors": begin
+        run_axi_errors();
+        return;
+      end
+      "descriptor_errors": begin
+        run_descriptor_errors();
+        return;
+      end
+      "back_to_back": begin
+        run_back_to_back();
+        return;
+      end
+      default: ;
+    endcase
     if (settings.name == "rdcost") begin
       run_rdcost(1'b1);
       return;
