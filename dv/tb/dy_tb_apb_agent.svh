@@ -188,6 +188,10 @@ class dy_tb_apb_agent;
   localparam bit [31:0] ErrorStartBusy = 32'h2;
   localparam bit [31:0] ErrorAxiResponse = 32'h4;
 
+  task check_error_status(bit [31:0] expected, string what);
+    check(RegErrorStatus, expected, {"ERROR_STATUS ", what});
+  endtask
+
   task check_error_addr(bit [39:0] expected, string what);
     check(RegErrorAddrLo, expected[31:0], {"ERROR_ADDR_LO ", what});
     check(RegErrorAddrHi, 32'(expected[39:32]), {"ERROR_ADDR_HI ", what});

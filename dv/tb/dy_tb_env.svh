@@ -922,14 +922,14 @@ class dy_tb_env;
     apb.check(apb.RegVersion, 32'h0001_0000, "VERSION");
     apb.check(apb.RegStatus, 32'h0, "STATUS after reset");
     apb.check(apb.RegTh8, 32'h0, "TH8 after reset");
-    apb.check(apb.RegErrorStatus, 32'h0, "ERROR_STATUS after reset");
+    apb.check_error_status(32'h0, "after reset");
     apb.check_error_addr('0, "after reset");
     apb.read(12'h03C, data, 1'b1);
     apb.write(12'h7F0, 32'h1, 1'b1);
 
     // Ones written to clear bits set nothing
     apb.write(apb.RegErrorStatus, 32'hFFFF_FFFF);
-    apb.check(apb.RegErrorStatus, 32'h0, "ERROR_STATUS after writing ones while clear");
+    apb.check_error_status(32'h0, "after writing ones while clear");
 
     // Configuration writes while busy are refused
     run_job(done, 400);
@@ -946,30 +946,41 @@ class dy_tb_env;
     check_end(1'b0);
 
     // START_BUSY holds after the job and clears only bit by bit
-    apb.check(apb.RegErrorStatus, apb.ErrorStartBusy, "after the job");
+    apb.check_error_status(apb.ErrorStartBusy, "after the job");
     apb.write(apb.RegErrorStatus, apb.ErrorDescriptor | apb.ErrorAxiResponse);
-    apb.check(apb.RegErrorStatus, apb.ErrorStartBusy, "after clearing the other bits");
+    apb.check_error_status(apb.ErrorStartBusy, "after clearing the other bits");
     apb.write(apb.RegErrorStatus, 32'h0);
-    apb.check(apb.RegErrorStatus, apb.ErrorStartBusy, "after writing zero");
+    apb.check_error_status(apb.ErrorStartBusy, "after writing zero");
 
     // A START that starts a job clears it, and a clear while busy is served
     run_job(done, 40);
-    apb.check(apb.RegErrorStatus, 32'h0, "after a START that starts a job");
+    apb.check_error_status(32'h0, "after a START that starts a job");
     check_ignored_start();
     apb.write(apb.RegErrorStatus, apb.ErrorStartBusy);
-    apb.check(apb.RegErrorStatus, 32'h0, "after clearing START_BUSY while busy");
+    apb.check_error_status(32'h0, "after clearing START_BUSY while busy");
     wait_done(0, done);
     if (!done) return;
     check_end(1'b0);
-    apb.check(apb.RegErrorStatus, 32'h0, "after the second job");
+    apb.check_error_status(32'h0, "after the second job");
   endtask
 
   // START while BUSY is ignored and reported without an interrupt
   task check_ignored_start();
     bit [31:0] data;
+    bit [31:0] cycles_before;
+    bit [31:0] cycles_after;
+    apb.read(apb.RegJobCycles, cycles_before);
     apb.write(apb.RegCtrl, 32'h1);
+    apb.read(apb.RegJobCycles, cycles_after);
+    if (cycles_after <= cycles_before || cycles_after > cycles_before + 32) begin
+      error($sformatf(
+            "JOB_CYCLES went from %0d to %0d over a START written while BUSY",
+            cycles_before,
+            cycles_after
+            ));
+    end
     repeat (4) @(ctrl.cb);
-    apb.check(apb.RegErrorStatus, apb.ErrorStartBusy, "after START while BUSY");
+    apb.check_error_status(apb.ErrorStartBusy, "after START while BUSY");
     apb.read(apb.RegIrqStatus, data);
     if (data[1]) error("IRQ_STATUS.ERROR set by START while BUSY");
     if (ctrl.cb.irq_error) error("irq_error_o raised by START while BUSY");
@@ -987,7 +998,7 @@ class dy_tb_env;
     bit [AddrWidth-1:0] first;
     axi.error_bursts.delete();
     run_job(done, 20);
-    apb.check(apb.RegErrorStatus, 32'h0, "after START");
+    apb.check_error_status(32'h0, "after START");
     apb.check_error_addr('0, "after START");
     wait_done(0, done);
     if (!done) return;
@@ -1001,19 +1012,19 @@ class dy_tb_env;
     first = axi.error_bursts[0].addr;
     $display("axi_errors: %0d beats answered with an error in %0d bursts, first at %h",
              axi.errors_injected, axi.error_bursts.size(), first);
-    apb.check(apb.RegErrorStatus, apb.ErrorAxiResponse, "after a job with error responses");
+    apb.check_error_status(apb.ErrorAxiResponse, "after a job with error responses");
     apb.check_error_addr(first, "after the job");
 
     // A clean job clears both at START
     settings.error_beats = 0;
     axi.error_bursts.delete();
     run_job(done, 20);
-    apb.check(apb.RegErrorStatus, 32'h0, "after the next START");
+    apb.check_error_status(32'h0, "after the next START");
     apb.check_error_addr('0, "after the next START");
     wait_done(0, done);
     if (!done) return;
     check_end(1'b0);
-    apb.check(apb.RegErrorStatus, 32'h0, "after a job without error responses");
+    apb.check_error_status(32'h0, "after a job without error responses");
     apb.check_error_addr('0, "after a job without error responses");
     if (axi.error_bursts.size() != 0) error("error responses in the job meant to be clean");
   endtask
@@ -1120,7 +1131,7 @@ class dy_tb_env;
 
     // DESCRIPTOR is still set, and a valid job clears it
     run_job(done, 20);
-    apb.check(apb.RegErrorStatus, 32'h0, "after a START that starts a job");
+    apb.check_error_status(32'h0, "after a START that starts a job");
     wait_done(0, done);
     if (!done) return;
     check_end(1'b0);
@@ -1149,11 +1160,11 @@ class dy_tb_env;
     if (!ctrl.cb.irq_error) error({"irq_error_o low after START with ", what});
     apb.read(apb.RegIrqStatus, data);
     if (data[1:0] != 2'b10) error($sformatf("IRQ_STATUS %b after START with %s", data[1:0], what));
-    apb.check(apb.RegErrorStatus, apb.ErrorDescriptor, {"after START with ", what});
+    apb.check_error_status(apb.ErrorDescriptor, {"after START with ", what});
     apb.write(apb.RegIrqStatus, 32'h3);
     if (!clear) return;
     apb.write(apb.RegErrorStatus, apb.ErrorDescriptor);
-    apb.check(apb.RegErrorStatus, 32'h0, {"after clearing DESCRIPTOR, ", what});
+    apb.check_error_status(32'h0, {"after clearing DESCRIPTOR, ", what});
   endtask
 
   // ===========================================================================
