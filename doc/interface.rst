@@ -157,10 +157,12 @@ a job, and hold their value after the job is done.
 ------------------
 
 JOB_CYCLES and PRED_BUSY measure the load of the predictor. Both are cleared
-to zero by a START write that starts a job, count in cycles in which BUSY is
-high, and then hold their values until the next job starts. A START write
-that is ignored because BUSY is high clears neither. Both reset to zero and
-wrap modulo 2\ :sup:`32`.
+to zero by a START write while BUSY is low, count in cycles in which BUSY is
+high, and then hold their values until the next such write. A START write
+whose descriptor is rejected therefore also clears them, and JOB_CYCLES then
+counts the cycles of the descriptor check. A START write that is ignored
+because BUSY is high clears neither. Both reset to zero and wrap modulo
+2\ :sup:`32`.
 
 JOB_CYCLES is incremented in every cycle in which BUSY is high. PRED_BUSY is
 incremented in every cycle in which BUSY is high and the predictor is busy.

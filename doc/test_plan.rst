@@ -428,7 +428,5 @@ The following checks are not in place yet:
   ``dr07_fire`` and ``chroma_overlap`` make them likely and check the output.
 * DR-06 and DR-08 are checked only through bit-exact output. Their assertions
   on capture order and copy count belong to the RTL.
-* The first error address of an AXI error response has no register in the
-  interface document and is not checked.
 * The unit testbenches run one PU or a few requests at a time on one tile's
   buffers and do not interleave tiles.
