@@ -15,12 +15,15 @@ APB.
              |                                        |
          +---v----+   descriptor   +------------------v------------------+
          | regs   |--------------->| fetch + original stores             |
-         +---+----+                | MD store (ping-pong) | RDO store    |
-             | irq                 +----+---------------------------+----+
-             v                          |                           |
-   +------------+  reference sets  +----v-----------------+         |
+         +---+----+                | MD store | pruner store | RDO store |
+             | irq                 +----+-----------+---------------+----+
+             v                          |           |               |
+                                        |      +----v-----+         |
+           +----------------------------|------| pruner   |         |
+           | pruner modes               |      +----------+         |
+   +-------v----+  reference sets  +----v-----------------+         |
    | neighbor   |----------------->| predictor + SATD     |         |
-   | manager    |                  | RMD, shortlist       |         |
+   | manager    |  candidate lists | RMD, shortlist       |         |
    +-----^------+                  +----------+-----------+         |
          | commits                            | predictions         |
    +-----+------+   results        +----------v-----------+         |
@@ -43,9 +46,16 @@ APB.
 - Closed-loop reconstruction, bit-exact to H.265: reference substitution,
   [1 2 1] and strong smoothing, planar, DC and 33 angular modes with the edge
   filters, DST 4 and DCT 4 to 32, flat quantization and dequantization.
-- Candidate list of planar, DC and the three MPMs, Hadamard SATD with mode
-  bits, and RDO of one (8-bit) or two (10-bit) shortlisted candidates per PU.
-- Chroma decided per final CU between DM and planar, Cb and Cr together.
+- Gradient-histogram mode pruner: Sobel gradients at 4 samples per cycle,
+  direction bins by shift-and-add comparisons, 8×8 to 32×32 histograms and
+  the top two modes per block, one pruner for the four tiles.
+- Candidate list of planar, DC, the two pruner modes and the three MPMs,
+  Hadamard SATD with mode bits, and RDO of one (8-bit) or two (10-bit)
+  shortlisted candidates per PU.
+- Two RDO lanes (4×4 and 8×8 TUs, 16×16 and 32×32 TUs), each with partial
+  butterfly transforms and its own result port of 16 samples per cycle.
+- Chroma decided per final CU between DM and planar, Cb and Cr together, and
+  overlapping the luma of the next region of the same tile.
 - Early-termination thresholds per level and the running-sum stop, with
   epochs cancelling work in flight.
 - Per-CTU QP from an optional delta-QP map, the decoder's QpY of every CU in
@@ -53,9 +63,8 @@ APB.
 - AXI4 bursts split at 4 KB boundaries, up to 16 outstanding, read data of
   other IDs dropped.
 - A tile never runs more than one CTU row ahead of the slowest tile.
-
-The mode pruner is not built yet, so the candidate list holds no
-gradient-histogram modes (see the known issues).
+- Descriptor check at START, error status with the first failing burst
+  address, and job-cycle and predictor-busy counters.
 
 ## Variants
 
