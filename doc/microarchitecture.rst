@@ -234,6 +234,29 @@ second transpose and levels          16             3
 prediction and original (side)       20             5
 ===================================  ==============  ==============
 
+Each lane also has one prediction buffer (``dy_ram_1r1w``) of 32-sample
+words, filled by the predictor's write beats and read one word per cycle by
+the load stage. Its regions are given per tile in the following table.
+
+==========================  ======  ===============  ============================
+Region                      Lane    Words per tile   Word contents
+==========================  ======  ===============  ============================
+luma 4×4 list entries       small   4                entries 2k and 2k + 1 in
+                                                     samples 0 to 15 and 16 to 31
+luma 8×8 list entries       small   2 per entry      raster, 32 samples a word
+chroma 4×4 candidates       small   4                one candidate of one plane
+                                                     in samples 0 to 15
+luma 16×16 RDO slots        large   8 per slot       raster, 32 samples a word
+luma 32×32 RDO slots        large   32 per slot      raster, 32 samples a word
+chroma 8×8 and 16×16        large   8 per candidate  raster, 32 samples a word
+==========================  ======  ===============  ============================
+
+A 4×4 RMD pass writes both of its list entries with one beat, so 4×4 passes
+are written at one per cycle. The word is always written whole, and the
+assertion ``a_quad_write_even`` checks that its list index is even. The load
+stage takes the half that the low bit of the request's prediction slot
+selects.
+
 A smaller TU that follows a larger one in the same lane waits until the
 inverse row transform has drained the previous strip. The wait is the
 difference of the two sizes in 4-sample blocks (twice that in the column
@@ -311,6 +334,13 @@ with one log shifter each, and lane k selects its two taps from the 2k + 2
 window samples it can reach. The offsets are computed in the index stage from
 the lane's own index and that of the group's first lane, and assertions check
 that every offset stays within its reach.
+
+The residual stage pushes one write beat per pass beat into a six-entry
+output FIFO, which drains one beat per cycle, and the issue stage holds a beat
+back until its write fits. A 4×4 RMD pass is a single beat that predicts list
+entries cand and cand + 1. Its write carries entry cand in samples 0 to 15
+and, with the pair flag set, entry cand + 1 in samples 16 to 31. Without a
+second entry the flag is clear and samples 16 to 31 are zero.
 
 The MD store answers in the tap stage, and the originals are delayed to the
 residual stage. The predictor-busy output is high in the index stage of every

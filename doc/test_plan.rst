@@ -238,14 +238,19 @@ shortlist and every ``pred_wr`` beat with the model's prediction, SATD, cost and
 shortlist functions. Every luma mode is forced into the candidate list at
 every PU size (4 to 32), and every mode is run as a chroma pass at 4, 8 and
 16. ``modes`` issues passes back to back, ``serial`` waits for each pass to
-finish, and ``stall`` also drops MD-store ready to 40 %.
+finish, and ``stall`` also drops MD-store ready to 40 %. ``quad_stream``
+sends the RMD passes of one 4×4 PU in every tile back to back with the MD
+store always ready. The predictor must accept a pass and send one write in
+every cycle of the stream, and both must span as many cycles as there are
+passes.
 
 The testbench assumes the following protocol, taken from the package and the
 microarchitecture document: reference slot equals the PU level for luma and 4
 or 5 for chroma, a 32×32 candidate takes four strip passes, a 4×4 pass covers
-list entries ``cand`` and ``cand + 1``, each 4×4 prediction fills lanes 0 to 15
-of its own beat tagged with its list index, and beat ``b`` of a larger block
-holds raster samples 32b to 32b + 31.
+list entries ``cand`` and ``cand + 1`` and writes them in one beat (``cand``
+in lanes 0 to 15, ``cand + 1`` in lanes 16 to 31 when the pair flag is set,
+zeros otherwise), and beat ``b`` of a larger block holds raster samples 32b to
+32b + 31.
 
 4.2 RDO Datapath
 ----------------
@@ -272,6 +277,12 @@ own port, with every beat on the port of its lane. ``behind`` queues a 16×16
 and a chroma 8×8 behind a 32×32 and a chroma 8×8 behind a 16×16 in the
 large-TU lane, so the lane starts a smaller TU right after the last beat of
 a larger one.
+
+Luma 4×4 predictions are always written as pairs of list entries 2k and
+2k + 1 in one beat, as the predictor sends them. ``quad_pair`` writes one
+such beat for each tile on consecutive cycles and then requests both entries
+of every pair at different places, so each half of the word is read back
+through a full RDO result.
 
 
 4.3 Mode Pruner

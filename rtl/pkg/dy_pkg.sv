@@ -346,6 +346,7 @@ package dy_pkg;
     dy_plane_e                    plane;
     dy_cand_idx_t                 cand;
     logic [4:0]                   beat;     // 32-sample beat in the block
+    logic                         pair;     // 4x4 list entry cand + 1 in samples 16..31
     dy_sample_t [PredSamples-1:0] samples;  // raster over the block
   } dy_pred_wr_t;
 

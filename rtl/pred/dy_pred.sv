@@ -111,7 +111,7 @@ module dy_pred
     pass_info_t info;
     logic [4:0] wr_beat;
     logic       last;
-    logic       pushes_two;
+    logic       pair;
     logic       push;
     logic       bottom;
     logic       add_rate;
@@ -130,11 +130,6 @@ module dy_pred
     dy_mode_t [2:0] mpm;
     logic [2:0]     num;
   } satd_tag_t;
-
-  typedef struct packed {
-    dy_pred_wr_t wr;
-    logic        dual;
-  } out_entry_t;
 
   // ===========================================================================
   // Pass accept and reference read
@@ -540,33 +535,31 @@ module dy_pred
   // pass_done leaves six cycles after the last beat enters this FIFO, and the
   // FIFO holds at most five writes, so pass_done never overtakes a write of
   // its own pass. Lengthening this path or deepening the FIFO breaks that.
-  out_entry_t       out_in;
-  out_entry_t       out_head;
-  logic             out_push;
-  logic             out_ready;
-  logic             out_valid;
-  logic             out_pop;
-  logic             out_second_q;
-  logic       [2:0] out_count;
+  // A 4x4 pass leaves as one write, list entry cand in lanes 0..15 and
+  // cand + 1 in lanes 16..31.
+  dy_pred_wr_t       out_in;
+  logic              out_push;
+  logic              out_ready;
+  logic        [2:0] out_count;
 
   always_comb begin
-    out_in.wr.tile    = r_beat_q.info.pass.tile;
-    out_in.wr.kind    = r_beat_q.info.pass.kind;
-    out_in.wr.level   = r_beat_q.info.pass.level;
-    out_in.wr.plane   = (r_beat_q.info.pass.kind == PassChroma) ? r_beat_q.info.pass.plane : PlaneY;
-    out_in.wr.cand    = r_beat_q.info.pass.cand;
-    out_in.wr.beat    = r_beat_q.wr_beat;
-    out_in.wr.samples = sample;
-    if (r_beat_q.info.shape == ShapeQuad && !r_beat_q.pushes_two) begin
-      out_in.wr.samples[NumLanes-1:HalfLanes] = '0;
+    out_in.tile    = r_beat_q.info.pass.tile;
+    out_in.kind    = r_beat_q.info.pass.kind;
+    out_in.level   = r_beat_q.info.pass.level;
+    out_in.plane   = (r_beat_q.info.pass.kind == PassChroma) ? r_beat_q.info.pass.plane : PlaneY;
+    out_in.cand    = r_beat_q.info.pass.cand;
+    out_in.beat    = r_beat_q.wr_beat;
+    out_in.pair    = r_beat_q.pair;
+    out_in.samples = sample;
+    if (r_beat_q.info.shape == ShapeQuad && !r_beat_q.pair) begin
+      out_in.samples[NumLanes-1:HalfLanes] = '0;
     end
-    out_in.dual = r_beat_q.pushes_two;
   end
 
   assign out_push = r_valid_q && r_beat_q.push;
 
   dy_fifo #(
-      .data_t(out_entry_t),
+      .data_t(dy_pred_wr_t),
       .Depth (OutDepth)
   ) u_out_fifo (
       .clk_i      (clk_i),
@@ -574,34 +567,11 @@ module dy_pred
       .in_valid_i (out_push),
       .in_ready_o (out_ready),
       .in_data_i  (out_in),
-      .out_valid_o(out_valid),
-      .out_ready_i(out_pop),
-      .out_data_o (out_head),
+      .out_valid_o(pred_wr_valid_o),
+      .out_ready_i(pred_wr_valid_o),
+      .out_data_o (pred_wr_o),
       .count_o    (out_count)
   );
-
-  // A dual entry leaves as two writes, list entry cand then cand + 1
-  assign out_pop = out_valid && (!out_head.dual || out_second_q);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      out_second_q <= 1'b0;
-    end else begin
-      out_second_q <= out_valid && out_head.dual && !out_second_q;
-    end
-  end
-
-  always_comb begin
-    pred_wr_valid_o = out_valid;
-    pred_wr_o       = out_head.wr;
-    if (out_head.dual) begin
-      pred_wr_o.samples[NumLanes-1:HalfLanes] = '0;
-      if (out_second_q) begin
-        pred_wr_o.cand                   = out_head.wr.cand + 3'd1;
-        pred_wr_o.samples[HalfLanes-1:0] = out_head.wr.samples[NumLanes-1:HalfLanes];
-      end
-    end
-  end
 
   // ===========================================================================
   // Cost accumulators and shortlist
@@ -654,13 +624,22 @@ module dy_pred
   a_out_bound : assert property (@(posedge clk_i) disable iff (!rst_ni)
     32'(out_count) <= OutDepth - 1);
 
+  // A second write for cand + 1 would carry an odd list index
+  a_quad_one_write : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pred_wr_valid_o && pred_wr_o.kind == PassRmd && pred_wr_o.level == Level4
+      |-> !pred_wr_o.cand[0] && pred_wr_o.beat == '0);
+  a_pair_quad : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pred_wr_valid_o && pred_wr_o.pair |-> pred_wr_o.kind == PassRmd && pred_wr_o.level == Level4);
+  a_quad_pass_one_beat : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    out_push && r_beat_q.info.quad |-> r_beat_q.last);
+
   // Writes pushed up to the last beat of each pass, checked at its pass_done
   int unsigned writes_in;
   int unsigned writes_out;
   int unsigned writes_at_last[$];
   int unsigned writes_now;
 
-  assign writes_now = writes_in + (out_push ? (out_in.dual ? 2 : 1) : 0);
+  assign writes_now = writes_in + (out_push ? 1 : 0);
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

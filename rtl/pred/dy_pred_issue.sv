@@ -35,16 +35,15 @@ module dy_pred_issue
   // Current pass
   // ===========================================================================
 
-  logic              current_valid_q;
-  info_t             current_q;
-  beat_index_t       current_index_q;
-  logic              beat_valid;
-  info_t             beat_info;
-  beat_index_t       beat_index;
-  logic        [1:0] beat_pushes;
-  logic              credit_ok;
-  credit_t           credit_q;
-  credit_t           credit_drained;
+  logic        current_valid_q;
+  info_t       current_q;
+  beat_index_t current_index_q;
+  logic        beat_valid;
+  info_t       beat_info;
+  beat_index_t beat_index;
+  logic        credit_ok;
+  credit_t     credit_q;
+  credit_t     credit_drained;
 
   assign beat_valid = current_valid_q || ctx_valid_i;
   assign beat_info  = current_valid_q ? current_q : ctx_info_i;
@@ -98,12 +97,11 @@ module dy_pred_issue
     end
     beat_o.last = (beat_index == beat_info.last_beat);
     beat_o.push = !beat_info.rmd || (beat_info.pass.level <= Level8);
-    beat_o.pushes_two = beat_info.quad && beat_info.second;
+    beat_o.pair = beat_info.quad && beat_info.second;
     beat_o.bottom = beat_index[0];
     beat_o.add_rate   = beat_info.quad
                     || (beat_index == 3'd1
                         && (beat_info.pass.level != Level32 || beat_info.pass.strip == 2'd0));
-    beat_pushes = beat_o.push ? (beat_o.pushes_two ? 2'd2 : 2'd1) : 2'd0;
   end
 
   // ===========================================================================
@@ -112,9 +110,10 @@ module dy_pred_issue
 
   // The output FIFO drains one write per cycle and has no back pressure.
   // credit_q predicts its occupancy, counted in writes, when the beat issued
-  // now reaches it, so a beat issues only if that write still fits.
+  // now reaches it, so a beat issues only if that write still fits. A 4x4
+  // pass writes both list entries in one beat.
   assign credit_drained = credit_q - credit_t'(credit_q != '0);
-  assign credit_ok      = (32'(credit_drained) + 32'(beat_pushes)) <= OutDepth - 1;
+  assign credit_ok      = (32'(credit_drained) + 32'(beat_o.push)) <= OutDepth - 1;
 
   assign md_req_valid_o = beat_valid && credit_ok && beat_info.rmd;
   assign issue_o        = beat_valid && credit_ok && (!beat_info.rmd || md_req_ready_i);
@@ -133,7 +132,7 @@ module dy_pred_issue
       current_index_q <= '0;
       credit_q        <= '0;
     end else begin
-      credit_q <= credit_drained + (issue_o ? credit_t'(beat_pushes) : '0);
+      credit_q <= credit_drained + credit_t'(issue_o && beat_o.push);
       if (issue_o) begin
         if (beat_o.last) begin
           current_valid_q <= 1'b0;

@@ -65,8 +65,11 @@ module dy_rdo_lane
 
   // Small lane: luma 4x4 and 8x8 list entries, chroma 4x4 candidates.
   // Large lane: luma 16x16 and 32x32 RDO slots, chroma 8x8 and 16x16 candidates.
+  // A 4x4 word holds list entries 2k and 2k + 1 in samples 0..15 and 16..31,
+  // so a 4x4 pass writes both in one beat.
+  localparam int unsigned SmallL0Pairs = 4;
   localparam int unsigned SmallL0Base = 0;
-  localparam int unsigned SmallL1Base = NumTiles * 8;
+  localparam int unsigned SmallL1Base = NumTiles * SmallL0Pairs;
   localparam int unsigned SmallChBase = SmallL1Base + NumTiles * 8 * 2;
   localparam int unsigned SmallDepth = SmallChBase + NumTiles * 4;
   localparam int unsigned LargeL2Base = 0;
@@ -86,7 +89,7 @@ module dy_rdo_lane
     base        = '0;
     if (!LargeLane) begin
       if (kind == PassRmd && level == Level4) begin
-        base = pred_addr_t'(SmallL0Base + int'(tile) * 8 + int'(cand));
+        base = pred_addr_t'(SmallL0Base + int'(tile) * SmallL0Pairs + int'(cand[2:1]));
         return 1'b1;
       end
       if (kind == PassRmd && level == Level8) begin
@@ -174,9 +177,12 @@ module dy_rdo_lane
   );
 
   dy_pass_kind_e head_kind;
+  logic          load_upper;
 
   assign head_kind = (job_head.req.plane != PlaneY) ? PassChroma :
                      (job_head.req.level <= Level8) ? PassRmd : PassRdo;
+  assign load_upper = !LargeLane && head_kind == PassRmd && job_head.req.level == Level4 &&
+                      job_head.req.pred_slot[0];
 
   always_comb begin
     load_base_hit = pred_slot_base(
@@ -408,6 +414,7 @@ module dy_rdo_lane
       .job_i           (load_job),
       .slot_i          (t1_wr_q),
       .pred_base_i     (load_base),
+      .pred_upper_i    (load_upper),
       .pred_re_o       (pred_re),
       .pred_raddr_o    (pred_raddr),
       .pred_rdata_i    (pred_rdata),
@@ -511,6 +518,16 @@ module dy_rdo_lane
   assert property (@(posedge clk_i) disable iff (!rst_ni) t1_done |-> t1_busy_q[t1_done_half]);
   a_half_free_owned :
   assert property (@(posedge clk_i) disable iff (!rst_ni) half_free |-> t2_busy_q[half_free_half]);
+  // A 4x4 word is written whole, so it must come from one pass with an even list index
+  a_quad_write_even :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                                       pred_wr_valid_i && pred_wr_i.kind == PassRmd &&
+                                       pred_wr_i.level == Level4 |->
+                                       !pred_wr_i.cand[0] && pred_wr_i.beat == '0);
+  a_pair_write_quad :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                                       pred_wr_valid_i && pred_wr_i.pair |->
+                                       pred_wr_i.kind == PassRmd && pred_wr_i.level == Level4);
 `endif
 
 endmodule

@@ -29,6 +29,7 @@ module dy_rdo_load
     input  dy_rdo_job_t                     job_i,
     input  logic        [  T1SlotWidth-1:0] slot_i,
     input  logic        [PredAddrWidth-1:0] pred_base_i,
+    input  logic                            pred_upper_i,
 
     output logic                     pred_re_o,
     output logic [PredAddrWidth-1:0] pred_raddr_o,
@@ -64,6 +65,7 @@ module dy_rdo_load
     logic                   dst;
     logic [T1SlotWidth-1:0] slot;
     dy_side_slot_t          side_slot;
+    logic                   upper;
   } issue_t;
 
   typedef struct packed {
@@ -83,6 +85,7 @@ module dy_rdo_load
   /* verilator lint_on UNUSEDSIGNAL */
   logic        [  T1SlotWidth-1:0] slot_q;
   logic        [PredAddrWidth-1:0] base_q;
+  logic                            upper_q;
   index_t                          strip_q;
   index_t                          block_q;
   index_t                          block_last;
@@ -139,9 +142,10 @@ module dy_rdo_load
 
   always_ff @(posedge clk_i) begin
     if (start_i) begin
-      job_q  <= job_i;
-      slot_q <= slot_i;
-      base_q <= pred_base_i;
+      job_q   <= job_i;
+      slot_q  <= slot_i;
+      base_q  <= pred_base_i;
+      upper_q <= pred_upper_i;
     end
   end
 
@@ -154,7 +158,8 @@ module dy_rdo_load
           log2n: job_q.log2n,
           dst: job_q.dst,
           slot: slot_q,
-          side_slot: job_q.side_slot
+          side_slot: job_q.side_slot,
+          upper: upper_q
       };
 
   assign orig_req_valid_o = busy_q;
@@ -230,7 +235,7 @@ module dy_rdo_load
           default: begin
             in_tu  = (col < 4);
             word   = '0;
-            sample = row * 4 + col % 4;
+            sample = (arrive.upper ? 16 : 0) + row * 4 + col % 4;
           end
         endcase
         if (in_tu && word == 3'(arrive.block)) begin

@@ -139,6 +139,13 @@ module dy_unit_pred_tb;
   dy_rmd_rsp_t  rmd_last;
   longint       busy_expected;
   longint       busy_cycles;
+  dy_rmd_rsp_t  rmd_all       [$];
+  int           quad_writes;
+  longint       quad_first;
+  longint       quad_last;
+  int           accepts;
+  longint       accept_first;
+  longint       accept_last;
 
   always_ff @(posedge clk) cycle <= cycle + 1;
 
@@ -161,8 +168,9 @@ module dy_unit_pred_tb;
     return -1;
   endfunction
 
-  // Beat b holds samples 32*b to 32*b+31 of the block in raster order, and a
-  // 4x4 block fills lanes 0 to 15 of its own beat, tagged with its list index
+  // Beat b holds samples 32*b to 32*b+31 of the block in raster order. A 4x4
+  // pass fills lanes 0 to 15 with list entry cand and, when the pair flag is
+  // set, lanes 16 to 31 with entry cand + 1, else zeros.
   function automatic void check_beat(int index, int beat, int lane_from, int lane_to, int offset);
     int position;
     for (int i = lane_from; i <= lane_to; i++) begin
@@ -187,6 +195,7 @@ module dy_unit_pred_tb;
 
   always @(posedge clk) begin
     int index;
+    int pair_index;
     if (rst_n && pred_wr_valid) begin
       last_progress = cycle;
       if (verbose) begin
@@ -205,6 +214,27 @@ module dy_unit_pred_tb;
              ));
       end else if (expected[index].n == 4) begin
         check_beat(index, 0, 0, 15, 0);
+        pair_index = find_pred(pred_wr.tile, pred_wr.kind, pred_wr.plane, int'(pred_wr.cand) + 1);
+        if (pred_wr.kind == PassRmd && pred_wr.cand[0]) begin
+          fail($sformatf("4x4 write with odd list index %0d", pred_wr.cand));
+        end
+        if (pred_wr.kind != PassRmd) pair_index = -1;
+        if (pred_wr.pair != (pair_index >= 0)) begin
+          fail($sformatf("4x4 write of cand %0d has pair flag %0d", pred_wr.cand, pred_wr.pair));
+        end else if (pred_wr.pair) begin
+          check_beat(pair_index, 0, 16, 31, 16);
+        end else begin
+          for (int i = 16; i < 32; i++) begin
+            if (pred_wr.samples[i] != '0) begin
+              fail($sformatf(
+                   "4x4 write of cand %0d without a pair has sample %0d set", pred_wr.cand, i));
+              break;
+            end
+          end
+        end
+        if (quad_writes == 0) quad_first = cycle;
+        quad_last = cycle;
+        quad_writes++;
       end else begin
         check_beat(index, int'(pred_wr.beat), 0, 31, 0);
       end
@@ -219,6 +249,7 @@ module dy_unit_pred_tb;
       if (verbose) $display("%0d: shortlist %p", cycle, rmd.short_idx);
       rmd_seen++;
       rmd_last = rmd;
+      rmd_all.push_back(rmd);
     end
   end
 
@@ -230,6 +261,9 @@ module dy_unit_pred_tb;
     pass_valid <= 1'b1;
     pass       <= value;
     do @(posedge clk); while (!pass_ready);
+    if (accepts == 0) accept_first = cycle;
+    accept_last = cycle;
+    accepts++;
     if (verbose) begin
       $display(
           "%0d: pass tile %0d kind %0d level %0d plane %0d cand %0d mode %0d strip %0d last %0d",
@@ -290,64 +324,72 @@ module dy_unit_pred_tb;
     return line;
   endfunction
 
-  // One luma PU: RMD passes, then RDO passes of the shortlist for 16x16 and
-  // 32x32, checked against the model
-  task automatic run_pu(dy_tile_t tile, int n, int force_mode);
-    dy_model_refs_t raw;
-    dy_model_refs_t smoothed;
-    dy_model_blk_t  pred;
-    dy_model_blk_t  resid;
-    dy_model_blk_t  block;
-    int             mpm          [           3];
-    int             pruner       [           2];
-    bit             pruner_valid [           2];
-    int             list         [ModelMaxCand];
-    int             num;
-    longint         cost         [ModelMaxCand];
-    int             short_index  [ModelMaxCand];
+  // One luma PU: model results and RMD passes, with the expected predictions
+  // added to those already expected
+  typedef struct {
+    dy_tile_t       tile;
+    int             n;
     int             x0;
     int             y0;
-    int             strips;
-    int             start_passes;
-    int             start_rmd;
     dy_level_t      level;
-    dy_pass_t       value;
-    expect_pred_t   entry;
-    int             cand_step;
+    int             num;
+    int             list[ModelMaxCand];
+    int             mpm[3];
+    longint         cost[ModelMaxCand];
+    int             short_index[ModelMaxCand];
+    dy_model_refs_t raw;
+    dy_model_refs_t smoothed;
+  } pu_plan_t;
 
-    level = dy_level_t'(dy_model_lib::log2_size(n) - 2);
-    x0    = n * $urandom_range(64 / n - 1);
-    y0    = n * $urandom_range(64 / n - 1);
+  task automatic plan_pu(dy_tile_t tile, int n, int force_mode, output pu_plan_t plan,
+                         ref dy_pass_t passes[$]);
+    dy_model_blk_t pred;
+    dy_model_blk_t resid;
+    int            pruner      [2];
+    bit            pruner_valid[2];
+    int            strips;
+    int            cand_step;
+    dy_pass_t      value;
+    expect_pred_t  entry;
+
+    plan.tile  = tile;
+    plan.n     = n;
+    plan.level = dy_level_t'(dy_model_lib::log2_size(n) - 2);
+    plan.x0    = n * $urandom_range(64 / n - 1);
+    plan.y0    = n * $urandom_range(64 / n - 1);
     random_orig(tile);
-    random_refs(raw);
-    dy_model_lib::smooth_refs(n, BitDepth, raw, smoothed);
-    dy_model_lib::derive_mpm($urandom_range(34), $urandom_range(34), mpm);
+    random_refs(plan.raw);
+    dy_model_lib::smooth_refs(n, BitDepth, plan.raw, plan.smoothed);
+    dy_model_lib::derive_mpm($urandom_range(34), $urandom_range(34), plan.mpm);
     pruner       = '{force_mode, $urandom_range(34)};
     pruner_valid = '{1, $urandom_range(1)};
-    dy_model_lib::cand_list(mpm, pruner, pruner_valid, list, num);
+    dy_model_lib::cand_list(plan.mpm, pruner, pruner_valid, plan.list, plan.num);
 
-    ref_set[tile][level].raw      = to_line(raw);
-    ref_set[tile][level].filtered = to_line(smoothed);
-    ref_set[tile][level].cand.num = 3'(num);
-    for (int i = 0; i < MaxCand; i++) ref_set[tile][level].cand.list[i] = dy_mode_t'(list[i]);
-    for (int i = 0; i < 3; i++) ref_set[tile][level].cand.mpm[i] = dy_mode_t'(mpm[i]);
+    ref_set[tile][plan.level].raw      = to_line(plan.raw);
+    ref_set[tile][plan.level].filtered = to_line(plan.smoothed);
+    ref_set[tile][plan.level].cand.num = 3'(plan.num);
+    for (int i = 0; i < MaxCand; i++) begin
+      ref_set[tile][plan.level].cand.list[i] = dy_mode_t'(plan.list[i]);
+    end
+    for (int i = 0; i < 3; i++) ref_set[tile][plan.level].cand.mpm[i] = dy_mode_t'(plan.mpm[i]);
 
     // Model results
-    expected.delete();
-    for (int c = 0; c < num; c++) begin
-      dy_model_lib::predict(n, list[c], 1'b1, BitDepth, dy_model_lib::filter_flag(n, list[c]
-                            ) ? smoothed : raw, pred);
+    for (int c = 0; c < plan.num; c++) begin
+      dy_model_lib::predict(n, plan.list[c], 1'b1, BitDepth, dy_model_lib::filter_flag(
+                            n, plan.list[c]) ? plan.smoothed : plan.raw, pred);
       for (int i = 0; i < ModelMaxBlk; i++) resid[i] = 0;
       for (int y = 0; y < n; y++) begin
-        for (int x = 0; x < n; x++) resid[y*n+x] = orig[tile][0][(y0+y)*64+x0+x] - pred[y*n+x];
+        for (int x = 0; x < n; x++) begin
+          resid[y*n+x] = orig[tile][0][(plan.y0+y)*64+plan.x0+x] - pred[y*n+x];
+        end
       end
-      cost[c] = dy_model_lib::satd_cost(
+      plan.cost[c] = dy_model_lib::satd_cost(
           dy_model_lib::satd(
               n, resid
           ),
           int'(ctu_ctx[tile].lambda_satd),
           dy_model_lib::mode_bits(
-              list[c], mpm, weights)
+              plan.list[c], plan.mpm, weights)
       );
       if (n <= 8) begin
         entry.tile  = tile;
@@ -360,69 +402,93 @@ module dy_unit_pred_tb;
         expected.push_back(entry);
       end
     end
-    for (int c = num; c < ModelMaxCand; c++) cost[c] = 0;
-    dy_model_lib::shortlist(cost, num, NumRdo, short_index);
+    for (int c = plan.num; c < ModelMaxCand; c++) plan.cost[c] = 0;
+    dy_model_lib::shortlist(plan.cost, plan.num, NumRdo, plan.short_index);
 
     // RMD passes
-    start_passes = passes_done;
-    start_rmd    = rmd_seen;
-    strips       = n == 32 ? 4 : 1;
-    cand_step    = n == 4 ? 2 : 1;
-    for (int c = 0; c < num; c += cand_step) begin
+    strips    = n == 32 ? 4 : 1;
+    cand_step = n == 4 ? 2 : 1;
+    for (int c = 0; c < plan.num; c += cand_step) begin
       for (int s = 0; s < strips; s++) begin
         value       = '0;
         value.tile  = tile;
         value.kind  = PassRmd;
-        value.level = level;
-        value.x4    = dy_pos_t'(x0 / 4);
-        value.y4    = dy_pos_t'(y0 / 4);
+        value.level = plan.level;
+        value.x4    = dy_pos_t'(plan.x0 / 4);
+        value.y4    = dy_pos_t'(plan.y0 / 4);
         value.plane = PlaneY;
         value.cand  = dy_cand_idx_t'(c);
-        value.mode  = dy_mode_t'(list[c]);
+        value.mode  = dy_mode_t'(plan.list[c]);
         value.strip = 2'(s);
-        value.last  = c + cand_step >= num && s == strips - 1;
+        value.last  = c + cand_step >= plan.num && s == strips - 1;
         value.epoch = dy_epoch_t'($urandom_range(3));
-        send_pass(value);
+        passes.push_back(value);
       end
     end
+  endtask
+
+  // Shortlist answer of one PU against the model
+  function automatic void check_shortlist(pu_plan_t plan, dy_rmd_rsp_t answer);
+    int n;
+    n = plan.n;
+    for (int r = 0; r < NumRdo && r < plan.num; r++) begin
+      if (int'(answer.short_idx[r]) != plan.short_index[r]
+          || int'(answer.short_mode[r]) != plan.list[plan.short_index[r]]) begin
+        fail($sformatf(
+             "%0dx%0d PU: shortlist entry %0d is index %0d mode %0d, expected index %0d mode %0d (costs %p)",
+             n,
+             n,
+             r,
+             answer.short_idx[r],
+             answer.short_mode[r],
+             plan.short_index[r],
+             plan.list[plan.short_index[r]],
+             plan.cost
+             ));
+      end
+    end
+    for (int i = 0; i < 3; i++) begin
+      if (int'(answer.mpm[i]) != plan.mpm[i]) fail("shortlist answer carries the wrong MPMs");
+    end
+    if (answer.tile != plan.tile || answer.level != plan.level
+        || answer.x4 != dy_pos_t'(plan.x0 / 4) || answer.y4 != dy_pos_t'(plan.y0 / 4)) begin
+      fail("shortlist answer carries the wrong PU tags");
+    end
+  endfunction
+
+  // One luma PU: RMD passes, then RDO passes of the shortlist for 16x16 and
+  // 32x32, checked against the model
+  task automatic run_pu(dy_tile_t tile, int n, int force_mode);
+    pu_plan_t      plan;
+    dy_pass_t      passes    [$];
+    dy_model_blk_t block;
+    int            strips;
+    int            start_rmd;
+    dy_pass_t      value;
+    expect_pred_t  entry;
+
+    expected.delete();
+    plan_pu(tile, n, force_mode, plan, passes);
+    start_rmd = rmd_seen;
+    foreach (passes[i]) send_pass(passes[i]);
     wait_idle(passes_sent);
 
     if (rmd_seen != start_rmd + 1) begin
       fail($sformatf("%0dx%0d PU: %0d shortlist answers, expected one", n, n, rmd_seen - start_rmd
            ));
     end else begin
-      for (int r = 0; r < NumRdo && r < num; r++) begin
-        if (int'(rmd_last.short_idx[r]) != short_index[r]
-            || int'(rmd_last.short_mode[r]) != list[short_index[r]]) begin
-          fail($sformatf(
-               "%0dx%0d PU: shortlist entry %0d is index %0d mode %0d, expected index %0d mode %0d (costs %p)",
-               n,
-               n,
-               r,
-               rmd_last.short_idx[r],
-               rmd_last.short_mode[r],
-               short_index[r],
-               list[short_index[r]],
-               cost
-               ));
-        end
-      end
-      for (int i = 0; i < 3; i++) begin
-        if (int'(rmd_last.mpm[i]) != mpm[i]) fail("shortlist answer carries the wrong MPMs");
-      end
-      if (rmd_last.tile != tile || rmd_last.level != level || rmd_last.x4 != dy_pos_t'(x0 / 4)
-          || rmd_last.y4 != dy_pos_t'(y0 / 4)) begin
-        fail("shortlist answer carries the wrong PU tags");
-      end
+      check_shortlist(plan, rmd_last);
     end
     check_all_seen();
 
     // RDO prediction passes of the shortlist
+    strips = n == 32 ? 4 : 1;
     if (n >= 16) begin
       expected.delete();
-      for (int r = 0; r < NumRdo && r < num; r++) begin
-        dy_model_lib::predict(n, list[short_index[r]], 1'b1, BitDepth, dy_model_lib::filter_flag(
-                              n, list[short_index[r]]) ? smoothed : raw, block);
+      for (int r = 0; r < NumRdo && r < plan.num; r++) begin
+        dy_model_lib::predict(n, plan.list[plan.short_index[r]], 1'b1, BitDepth,
+                              dy_model_lib::filter_flag(n, plan.list[plan.short_index[r]]
+                              ) ? plan.smoothed : plan.raw, block);
         entry.tile  = tile;
         entry.kind  = PassRdo;
         entry.plane = PlaneY;
@@ -435,18 +501,59 @@ module dy_unit_pred_tb;
           value       = '0;
           value.tile  = tile;
           value.kind  = PassRdo;
-          value.level = level;
-          value.x4    = dy_pos_t'(x0 / 4);
-          value.y4    = dy_pos_t'(y0 / 4);
+          value.level = plan.level;
+          value.x4    = dy_pos_t'(plan.x0 / 4);
+          value.y4    = dy_pos_t'(plan.y0 / 4);
           value.plane = PlaneY;
           value.cand  = dy_cand_idx_t'(r);
-          value.mode  = dy_mode_t'(list[short_index[r]]);
+          value.mode  = dy_mode_t'(plan.list[plan.short_index[r]]);
           value.strip = 2'(s);
           send_pass(value);
         end
       end
       wait_idle(passes_sent);
       check_all_seen();
+    end
+  endtask
+
+  // One 4x4 PU in every tile, all RMD passes back to back. With the MD store
+  // always ready, the predictor must take a pass and send its one write in
+  // every cycle of the stream.
+  task automatic quad_stream();
+    pu_plan_t plans     [NumTiles];
+    dy_pass_t passes    [       $];
+    int       start_rmd;
+    for (int round = 0; round < 64; round++) begin
+      expected.delete();
+      passes.delete();
+      rmd_all.delete();
+      for (int t = 0; t < NumTiles; t++) begin
+        plan_pu(dy_tile_t'(t), 4, $urandom_range(34), plans[t], passes);
+      end
+      start_rmd   = rmd_seen;
+      accepts     = 0;
+      quad_writes = 0;
+      foreach (passes[i]) send_pass(passes[i]);
+      wait_idle(passes_sent);
+
+      if (rmd_seen != start_rmd + NumTiles) begin
+        fail($sformatf(
+             "4x4 stream: %0d shortlist answers, expected %0d", rmd_seen - start_rmd, NumTiles));
+      end else begin
+        for (int t = 0; t < NumTiles; t++) check_shortlist(plans[t], rmd_all[t]);
+      end
+      check_all_seen();
+      if (accept_last - accept_first + 1 != longint'(passes.size())
+          || quad_writes != passes.size()
+          || quad_last - quad_first + 1 != longint'(passes.size())) begin
+        fail($sformatf(
+             "4x4 stream of %0d passes: accepted over %0d cycles, %0d writes over %0d cycles",
+             passes.size(),
+             accept_last - accept_first + 1,
+             quad_writes,
+             quad_last - quad_first + 1
+             ));
+      end
     end
   endtask
 
@@ -533,6 +640,8 @@ module dy_unit_pred_tb;
     beats_checked = 0;
     busy_expected = 0;
     busy_cycles = 0;
+    accepts = 0;
+    quad_writes = 0;
     md_ready_percent = test == "stall" ? 40 : 100;
     rst_n = 1'b1;
     pass_valid = 1'b0;
@@ -567,6 +676,7 @@ module dy_unit_pred_tb;
 
     // Every mode at every PU size, then chroma at every block size
     case (test)
+      "quad_stream": quad_stream();
       "modes", "stall", "serial": begin
         foreach (sizes[s]) begin
           for (int mode = 0; mode < 35; mode++)
@@ -585,8 +695,8 @@ module dy_unit_pred_tb;
              beats_checked);
     if (beats_checked == 0 || rmd_seen == 0) fail("nothing was checked");
     if (busy_cycles != busy_expected) begin
-      fail($sformatf("predictor busy for %0d cycles, expected %0d beats", busy_cycles,
-                     busy_expected));
+      fail($sformatf("predictor busy for %0d cycles, expected %0d beats", busy_cycles, busy_expected
+           ));
     end
     $display("TEST %s %s: %0d errors", test, errors == 0 ? "PASSED" : "FAILED", errors);
     if (errors != 0) $fatal(1, "test %s failed", test);

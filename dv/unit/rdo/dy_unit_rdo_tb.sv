@@ -302,12 +302,41 @@ module dy_unit_rdo_tb;
 
   dy_model_blk_t pred_block;
 
-  // Prediction into the buffer slot, 32 samples a beat in raster order. A
-  // 4x4 block is repeated in both halves of its beat, which holds two
-  // candidates of a 4x4 pass.
+  // Luma 4x4 list entries 2k and 2k + 1 of each tile share one write beat,
+  // so the last prediction of both is kept here. With hold_quad set, the
+  // beat is left for write_quads.
+  int quad_pred[NumTiles][MaxCand/2][PredSamples];
+  bit hold_quad;
+
+  // One write beat for each given tile and pair, back to back
+  task automatic write_quads(int tiles[$], int pairs[$]);
+    foreach (tiles[k]) begin
+      pred_wr_valid <= 1'b1;
+      pred_wr.tile  <= dy_tile_t'(tiles[k]);
+      pred_wr.plane <= PlaneY;
+      pred_wr.level <= Level4;
+      pred_wr.cand  <= dy_cand_idx_t'(2 * pairs[k]);
+      pred_wr.beat  <= '0;
+      pred_wr.pair  <= 1'b1;
+      pred_wr.kind  <= PassRmd;
+      for (int i = 0; i < PredSamples; i++) begin
+        pred_wr.samples[i] <= SampleWidth'(quad_pred[tiles[k]][pairs[k]][i]);
+      end
+      @(posedge clk);
+    end
+    pred_wr_valid <= 1'b0;
+    @(posedge clk);
+  endtask
+
+  // Prediction into the buffer slot, 32 samples a beat in raster order
   task automatic write_pred(dy_tile_t tile, dy_plane_e plane, dy_level_t level, int n,
                             dy_cand_idx_t slot);
     int beats;
+    if (plane == PlaneY && n == 4) begin
+      for (int i = 0; i < 16; i++) quad_pred[tile][slot/2][16*(slot%2)+i] = pred_block[i];
+      if (!hold_quad) write_quads('{int'(tile)}, '{int'(slot / 2)});
+      return;
+    end
     beats = (n * n + PredSamples - 1) / PredSamples;
     for (int b = 0; b < beats; b++) begin
       pred_wr_valid <= 1'b1;
@@ -316,6 +345,7 @@ module dy_unit_rdo_tb;
       pred_wr.level <= level;
       pred_wr.cand  <= slot;
       pred_wr.beat  <= 5'(b);
+      pred_wr.pair  <= 1'b0;
       pred_wr.kind  <= plane != PlaneY ? PassChroma : n >= 16 ? PassRdo : PassRmd;
       for (int i = 0; i < PredSamples; i++) begin
         pred_wr.samples[i] <= SampleWidth'(pred_block[(b*PredSamples+i)%(n*n)]);
@@ -630,6 +660,43 @@ module dy_unit_rdo_tb;
     end
   endtask
 
+  // Both list entries of a 4x4 pass in one write beat, for one PU per tile,
+  // the four beats back to back. Each entry is then read by its own request
+  // at its own place and checked against the model.
+  task automatic quad_pair();
+    expect_t         batch    [$];
+    expect_t         entry;
+    longint unsigned accepted;
+    int              qp_prime;
+    int              tiles    [$];
+    int              pairs    [$];
+    int              x0;
+    int              y0;
+    for (int round = 0; round < 32; round++) begin
+      batch.delete();
+      tiles.delete();
+      pairs.delete();
+      qp_prime  = $urandom_range(51 + QpBdOffset);
+      hold_quad = 1'b1;
+      for (int t = 0; t < NumTiles; t++) begin
+        tiles.push_back(t);
+        pairs.push_back($urandom_range(MaxCand / 2 - 1));
+        x0 = 8 * $urandom_range(7);
+        y0 = 4 * $urandom_range(15);
+        for (int h = 0; h < 2; h++) begin
+          prepare(dy_tile_t'(t), PlaneY, 4, x0 + 4 * h, y0, qp_prime, $urandom_range(1 << BitDepth),
+                  dy_cand_idx_t'(2 * pairs[t] + h), 1'(h), dy_epoch_t'(round), entry);
+          batch.push_back(entry);
+        end
+      end
+      hold_quad = 1'b0;
+      write_quads(tiles, pairs);
+      foreach (batch[i]) send(batch[i], accepted);
+      req_valid <= 1'b0;
+      drain();
+    end
+  endtask
+
   initial begin
     string test;
     int    seed;
@@ -645,6 +712,8 @@ module dy_unit_rdo_tb;
     req = '0;
     pred_wr_valid = 1'b0;
     pred_wr = '0;
+    hold_quad = 1'b0;
+    foreach (quad_pred[t, k, i]) quad_pred[t][k][i] = 0;
     weights = '{
         zero: 12'd16,
         nonzero: 12'd24,
@@ -673,6 +742,7 @@ module dy_unit_rdo_tb;
       "dr10":                 dr10();
       "full_rate":            full_rate();
       "behind":               behind();
+      "quad_pair":            quad_pair();
       default:                fail({"unknown test ", test});
     endcase
 
