@@ -90,73 +90,107 @@ Both variants are built from the one configuration struct of `dy_pkg`.
 
 The test command is `make lint elab test`. `.ci/run` installs ffmpeg and
 ccache (Debian) and NumPy and SciPy (PyPI, in a private environment under
-`build/`), runs it, and then runs `make mutants`.
+`build/`), runs it together with `make formal`, and then runs `make mutants`.
 
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang `-Wextra -Werror` on both variants |
 | `make elab` | Yosys (`read_slang`) elaboration of both variants: no latch, combinational loop, undriven or multiply driven net |
-| `make test` | model self-check, model streams decoded by ffmpeg, DCT bound, predictor and RDO unit tests, top-level tests and testbench self-tests, both variants |
-| `make test-tb-long` | longer top-level tests, throughput and RD-cost runs (outside CI) |
-| `make mutants` | the 30 deliberate one-line test bugs, each on a copy of the tree (run by `.ci/run` after `make test`) |
-| `make synth` | OpenROAD-flow synthesis to ASAP7 and OpenSTA at 575 MHz (outside CI) |
+| `make test` | register header check, model self-check, model streams decoded by ffmpeg, DCT bound, predictor, RDO and pruner unit tests, top-level tests and testbench self-tests, both variants |
+| `make formal` | SymbiYosys proof that the scheduler never starts a pass before its reference set is captured, and a cover run |
+| `make mutants` | the 30 deliberate one-line test bugs, each on a copy of the tree against its own short test list |
+| `make test-tb-long` | longer top-level tests and the throughput runs (outside CI) |
+| `make test-rdcost` | summed RD cost against the model's exhaustive search (outside CI) |
+| `make test-tb-cov` | covergroups over the default list, with the empty bins (outside CI) |
+| `make size-<module>` | generic Yosys synthesis of one module, cells and flops (outside CI) |
+| `make synth` | OpenROAD-flow synthesis to ASAP7 and OpenSTA at 575 MHz, unit by unit (outside CI) |
 
 ## Measured results
 
-The figures below were measured on this tree. Each names the make target
-that produced it.
+The figures below were measured on this tree unless the line says
+otherwise. Each names the make target that produced it. The throughput runs
+use 3840×256 with four tiles, 150-cycle AXI latency and 25 % random TREADY
+low on both streams, and their steady-state window covers the CTU rows
+between the first row leaving both streams and the last row starting.
 
 | Result | Target | 8-bit | 10-bit | Measured by |
 |---|---|---|---|---|
-| Top-level tests bit-exact against the model (both streams, every beat) | all | 24 of 24 | 24 of 24 | `make test-tb` |
-| Long top-level tests bit-exact (random seeds, DR-01, DR-06, DR-09, DR-12) | all | 12 of 12 | 12 of 12 | `make test-tb-long` |
-| Cycles per CTU, 3840×128, four tiles, 150-cycle AXI latency, 25 % TREADY low, thresholds off | at most 4,600 | 4,132 | 4,804 | `make test-tb-long` (`perf_4k_off`) |
-| Same, thresholds on that never fire | at most 4,600 | 3,608 | 4,455 | `make test-tb-long` (`perf_4k_never`) |
-| Summed RD cost above the model's exhaustive search, QP 22 to 37 | within 8 % | 17 to 27 % | 15 to 27 % | `make test-tb-long` (`rdcost`) |
-| Model streams decoded by ffmpeg's HEVC decoder equal to the model's reconstruction | all | 43 of 43 pictures, both variants | | `make model-hevc` |
-| Lone TU through the RDO datapath, request to response | 40 cycles for the whole 4×4 loop | 4×4 in 57 cycles | same | RDO unit test `dr10` (`make test-unit`) |
+| Default top-level tests bit-exact against the model (both streams, every beat) | all | DEFAULT8 | DEFAULT10 | `make test` |
+| Cycles per CTU, thresholds off, whole job / steady state | at most 4,600 | 4,532 / 4,491 | 3,845 / 3,739 | `make test-tb-long` (`perf_4k_off`) |
+| Same, thresholds on that never fire | at most 4,600 | 4,090 / 4,085 | 3,627 / 3,629 | `make test-tb-long` (`perf_4k_never`) |
+| Predictor busy in steady state, thresholds off / never firing | at least 85 % | 53 % / 57 % | 58 % / 59 % | `make test-tb-long` |
+| 4×4 loop, minimum / median / maximum cycles, thresholds off | 40 | 79 / 82 / 310 | 80 / 89 / 325 | `make test-tb-long` (`PERF` lines) |
+| Node resolution to the next 8×8 sibling, median / maximum cycles | 16 | 9 / 211 | 9 / 204 | `make test-tb-long` |
+| Unsplit J known after the last child's commit (DR-11) | never | 0 of 9,264 nodes | 0 of 7,243 nodes | `make test-tb-long` |
+| RDO lane load, small / large lane, thresholds off | | 9 % / 15 % | 17 % / 27 % | `make test-tb-long` |
+| Summed RD cost above the model's exhaustive search, per QP 22, 27, 32, 37 | within 8 % | 5.3, 4.2, 2.9, 3.4 % | 4.9, 3.4, 2.6, 2.6 % | `make test-rdcost` (`rdcost`) |
+| Model streams decoded by ffmpeg's HEVC decoder equal to the model's reconstruction | all | 45 of 45 pictures, both variants | | `make model-hevc` |
+| Lone 4×4 TU through the RDO datapath, request to response | 40 cycles for the whole 4×4 loop | 56 | 56 | RDO unit test `dr10` (`make test`) |
+| RDO lanes at full rate together, beats on consecutive cycles | 16 samples per cycle per lane | 128 of 128 and 256 of 256 | same | RDO unit test `full_rate` (`make test`) |
+| Scheduler proof | pass | unbounded proof (abc pdr) passes | same design | `make formal` |
+| Mutants killed | all but two waived | MUTANTS | | `make mutants` |
+| Whole `.ci/run`, 8 cores | under 30 minutes | CITIME | | `.ci/run` |
 
-Predictor busy, the 4×4 loop and node-resolution latency distributions,
-synthesis area and timing at 575 MHz have not been measured yet.
+The following sizes were measured in the 10-bit variant on earlier states of
+these units during this work, and were not repeated on the final tree.
+
+| Unit | Cells | Flops | Macros | Worst setup slack at 575 MHz, slow corner | Measured by |
+|---|---|---|---|---|---|
+| `dy_fetch` | 64,614 (45,914 µm²) | 9,490 | 76 | +196 ps | `make synth-dy_fetch` |
+| `dy_packer` | 24,007 (3,793 µm²) | 3,963 | 7 | +402 ps | `make synth-dy_packer` |
+| `dy_regs` | 17,822 (2,406 µm²) | 3,092 | 0 | +624 ps | `make synth-dy_regs` |
+| `dy_sched` | 2,394 (252 µm²) | 89 | 0 | −350 ps (input to output, unit alone) | `make synth-dy_sched` |
+| `dy_quadtree` | 198,829 generic | 36,224 | 160 | not finished | `make size-dy_quadtree` |
+| `dy_pruner` | 73,674 generic | 14,570 | 9 | not run | `make size-dy_pruner` |
 
 ## Known issues
 
 Each line gives the issue and its reason. Failing tests that stay in the
 suite are listed in `dv/tb/known_issues.list`, and the run counts them apart.
 
-- The mode pruner is not built. The candidate list holds planar, DC and the
-  MPMs only, so the summed RD cost is 15 to 27 % above the exhaustive search
-  (target 8 %). The `rdcost` tests fail for this reason. The pruner store of
-  the fetch unit is not built either.
-- The 10-bit variant needs 4,804 cycles per CTU with thresholds off (target
-  4,600). The 8-bit variant and both variants with never-firing thresholds
-  meet the target. `perf_4k_off` fails in the 10-bit variant for this reason.
-- A lone 4×4 TU takes 57 cycles in the RDO datapath, above the plan's 40-cycle
-  budget for the whole 4×4 loop, and the RDO data port carries recon and
-  coefficient beats of both lanes on one port, at most 8 samples per cycle.
+- Predictor busy is 53 to 59 % in steady state (target 85 %), so
+  `perf_4k_off` and `perf_4k_never` fail in both variants. The CTU period is
+  set by each tile's chain of 4×4 loops, not by the predictor.
+- The 4×4 loop takes a median of 82 to 96 cycles (budget 40). The RDO
+  datapath alone takes 56 cycles for a lone 4×4 TU, because it runs four
+  transform passes of 8 cycles and the quantizer at the pace of the 8×8 path.
 - A stream of 4×4 RMD passes runs at half rate, because each pass writes two
   predictions and the prediction-write port takes one per cycle.
-- Chroma of one region delays the luma RDO of the next region of the same
-  tile, because the RDO store serves one region at a time.
-- Area is above the plan: the predictor's per-lane 98-input tap multiplexers,
-  the RDO transforms' direct multipliers (no partial butterflies), the
-  neighbor manager's 53,000 flops and 179,200 bits of RDO prediction buffers
-  (10-bit).
-- Full-design synthesis (`make synth`) did not finish, so there is no area,
-  cell count or timing figure at 575 MHz, and no netlist reset check.
-- Registers: the job-cycle and predictor-busy counters, the first error
-  address register and the error bit for START while busy are not built.
-- No SymbiYosys proof, covergroups or coverage run exist yet.
-- DR-11 (late unsplit costs), predictor busy and the latency distributions
-  are not reported by the throughput test.
-- CI takes longer than the ten-minute aim. `.ci/run` took 17 minutes for
-  lint, elab and test on this 8-core machine while other jobs ran, and the
-  mutant step adds about half an hour, because every mutant rebuilds the
-  top-level testbench.
-- Of the 30 mutants in `dv/mutants/mutants.tsv` (`make mutants`, run in CI),
-  24 are killed. M10 and M27 survive and are waived as equivalent by
-  reasoning (a loop iteration beyond the arrays). M19, M23 and M30 survive
-  and are argued equivalent, which exceeds the limit of two waivers, and M16
-  survives because no test yet makes the RDO large lane start a smaller TU
-  right behind a larger one. None is proved with eqy or mcy, and all six are
-  named in `dv/mutants/survivors.list`.
+- The longest predictor pass measures 10 cycles (limit 8), because the
+  monitor counts stall cycles inside a pass. No pass has more than 8 beats.
+- Node resolution to the next sibling has a median of 9 cycles but a
+  maximum of about 300 (budget 16), when the next sibling waits behind other
+  tiles' passes.
+- Mode 34 is never chosen at the top level. The pruner maps the 45° edge to
+  mode 2, and an MPM is 34 only when a neighbor chose 34, so mode 34 is
+  covered by the predictor unit test only. `edge_modes` counts it but does
+  not require it.
+- The summed RD cost meets the 8 % target per QP, but single pictures do not:
+  smptehdbars is 20.6 % (8-bit) and 15.9 % (10-bit) above the exhaustive
+  search at QP 22, and testsrc2 10.6 % and 9.2 %.
+- Synthesis is incomplete. `make synth` has figures for the fetch, packer,
+  register and scheduler units only. The quadtree run was stopped after 37
+  minutes, the generic synthesis of the RDO datapath ran out of 10 GB even
+  with the butterfly transforms, the neighbor manager's size check ran past
+  ten minutes, and the predictor and the whole design were not run. There is
+  no whole-design area or timing figure, no `make pnr` and no netlist reset
+  check.
+- The scheduler misses timing by 350 ps when synthesized alone, on its input
+  to output grant path, which the unit-alone constraints give 40 % of the
+  cycle.
+- Area is above the plan. The eight RDO transform instances take 1.47 million
+  generic cells after the partial butterflies (2.71 million before), and the
+  large lane's engines are busy only a quarter of the time for 32-point
+  transforms. The RDO lane buffers grew by about 112,000 bits for the full-rate
+  result ports. The pruner takes 73,674 generic cells, mostly multiplexers of
+  its band and histogram buffers.
+- A request waiting for a full RDO lane queue holds back requests for the
+  other lane, because both lanes share one request port.
+- The fetch's assertion that every RDO read hits a live region slot matches
+  slots by z-order index, so it cannot tell region k from region k + 2 of a
+  two-region CTU.
+- No line or branch coverage is collected. The covergroups run outside CI
+  (`make test-tb-cov`), and bins of modes that the fast search never chooses
+  stay empty.
+- MUTANTNOTE
+- CINOTE
