@@ -111,13 +111,21 @@ tiles2, tiles4       smptehdbars 1032×40 with two and four tiles, 75 % TREADY
 saturated            samples at 0 and full scale, 10-bit samples with noise in
                      bits 15:10
 regs                 ID, VERSION, reset values, PSLVERR on unmapped addresses and
-                     on a configuration write while busy, START while busy ignored
-axi_errors           six beats answered with SLVERR or DECERR, error interrupt
-                     expected and output still bit-exact
+                     on a configuration write while busy, START while busy
+                     ignored with ERROR_STATUS.START_BUSY, write-one-to-clear
+axi_errors           beats of several bursts answered with SLVERR or DECERR,
+                     error interrupt, ERROR_STATUS.AXI_RESPONSE, ERROR_ADDR of
+                     the first failing burst, output still bit-exact
 reset_midway         reset under traffic with the AXI slave and sinks running, an
                      APB access in the first cycle after reset, next job with the
                      next tag
 reset_twice          two resets under traffic before the final job
+qpmap_reset          reset_midway with a delta-QP map that changes at every CTU
+descriptor_errors    every invalid descriptor of specification section 9, each
+                     with no traffic, ERROR_STATUS.DESCRIPTOR and the error
+                     interrupt, then a valid job
+back_to_back         five jobs of different sizes, tile counts and QPs, each
+                     with its done interrupt
 dr*                  design-review cases of section 3
 flat_blocks          flatmix 168×72, flat 32×32 regions and flat bars, so many
                      blocks have empty gradient histograms

@@ -120,6 +120,12 @@ class dy_tb_settings;
         reset_midway = 2;
         gap_percent = 40;
       end
+      "qpmap_reset": begin
+        reset_midway = 1;
+        qpmap = "alternate";
+        syn_ready = 75;
+        rec_ready = 75;
+      end
 
       // Design-review findings
       "dr01_w104": begin
