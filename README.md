@@ -107,15 +107,17 @@ ccache (Debian) and NumPy and SciPy (PyPI, in a private environment under
 
 ## Measured results
 
-The figures below were measured on this tree unless the line says
-otherwise. Each names the make target that produced it. The throughput runs
+The figures below were measured on this tree, except that the throughput,
+latency and RD-cost rows were measured just before the last merges, which
+added the error registers and changed how a 4×4 pass writes its two
+predictions (one beat instead of two). Each figure names the make target that produced it. The throughput runs
 use 3840×256 with four tiles, 150-cycle AXI latency and 25 % random TREADY
 low on both streams, and their steady-state window covers the CTU rows
 between the first row leaving both streams and the last row starting.
 
 | Result | Target | 8-bit | 10-bit | Measured by |
 |---|---|---|---|---|
-| Default top-level tests bit-exact against the model (both streams, every beat) | all | DEFAULT8 | DEFAULT10 | `make test` |
+| Default top-level tests bit-exact against the model (both streams, every beat) | all | 33 of 33 | 33 of 33 | `make test` |
 | Cycles per CTU, thresholds off, whole job / steady state | at most 4,600 | 4,532 / 4,491 | 3,845 / 3,739 | `make test-tb-long` (`perf_4k_off`) |
 | Same, thresholds on that never fire | at most 4,600 | 4,090 / 4,085 | 3,627 / 3,629 | `make test-tb-long` (`perf_4k_never`) |
 | Predictor busy in steady state, thresholds off / never firing | at least 85 % | 53 % / 57 % | 58 % / 59 % | `make test-tb-long` |
@@ -128,8 +130,8 @@ between the first row leaving both streams and the last row starting.
 | Lone 4×4 TU through the RDO datapath, request to response | 40 cycles for the whole 4×4 loop | 56 | 56 | RDO unit test `dr10` (`make test`) |
 | RDO lanes at full rate together, beats on consecutive cycles | 16 samples per cycle per lane | 128 of 128 and 256 of 256 | same | RDO unit test `full_rate` (`make test`) |
 | Scheduler proof | pass | unbounded proof (abc pdr) passes | same design | `make formal` |
-| Mutants killed | all but two waived | MUTANTS | | `make mutants` |
-| Whole `.ci/run`, 8 cores | under 30 minutes | CITIME | | `.ci/run` |
+| Mutants killed | all but two waived | 25 killed, M10, M19, M27 and M30 survive, M33 survived on the tree before the last merges | | `make mutants` in `.ci/run` |
+| Whole `.ci/run`, 8 cores | under 30 minutes | over 43 minutes: lint, elab, formal and test 762 s, then the mutant table, still running after 31 minutes | | `.ci/run` |
 
 The following sizes were measured in the 10-bit variant on earlier states of
 these units during this work, and were not repeated on the final tree.
@@ -154,8 +156,6 @@ suite are listed in `dv/tb/known_issues.list`, and the run counts them apart.
 - The 4×4 loop takes a median of 82 to 96 cycles (budget 40). The RDO
   datapath alone takes 56 cycles for a lone 4×4 TU, because it runs four
   transform passes of 8 cycles and the quantizer at the pace of the 8×8 path.
-- A stream of 4×4 RMD passes runs at half rate, because each pass writes two
-  predictions and the prediction-write port takes one per cycle.
 - The longest predictor pass measures 10 cycles (limit 8), because the
   monitor counts stall cycles inside a pass. No pass has more than 8 beats.
 - Node resolution to the next sibling has a median of 9 cycles but a
@@ -192,5 +192,14 @@ suite are listed in `dv/tb/known_issues.list`, and the run counts them apart.
 - No line or branch coverage is collected. The covergroups run outside CI
   (`make test-tb-cov`), and bins of modes that the fast search never chooses
   stay empty.
-- MUTANTNOTE
-- CINOTE
+- Of the 30 mutants in `dv/mutants/mutants.tsv`, M21, M23 and M26 left the
+  table because their lines are gone, and M31 to M33 were drawn in their
+  place. M10 and M27 survive and are waived as equivalent by reasoning (a
+  loop iteration beyond the arrays). M19, M30 and M33 survive and are argued
+  equivalent the same way, which exceeds the limit of two waivers. An eqy
+  run on M30 did not finish in 40 minutes, and none is proved. All five are
+  named in `dv/mutants/survivors.list`.
+- `.ci/run` takes longer than 30 minutes on this 8-core machine. Lint, elab,
+  formal and test took 762 s, and the mutant table over 31 minutes more, because most
+  rows rebuild the top-level testbench and the five survivors run their whole
+  test lists.
