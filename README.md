@@ -130,8 +130,8 @@ between the first row leaving both streams and the last row starting.
 | Lone 4×4 TU through the RDO datapath, request to response | 40 cycles for the whole 4×4 loop | 56 | 56 | RDO unit test `dr10` (`make test`) |
 | RDO lanes at full rate together, beats on consecutive cycles | 16 samples per cycle per lane | 128 of 128 and 256 of 256 | same | RDO unit test `full_rate` (`make test`) |
 | Scheduler proof | pass | unbounded proof (abc pdr) passes | same design | `make formal` |
-| Mutants killed | all but two waived | 25 killed, M10, M19, M27 and M30 survive, M33 survived on the tree before the last merges | | `make mutants` in `.ci/run` |
-| Whole `.ci/run`, 8 cores | under 30 minutes | over 43 minutes: lint, elab, formal and test 762 s, then the mutant table, still running after 31 minutes | | `.ci/run` |
+| Mutants killed | all but two waived | 25 killed, M10, M19, M27, M30 and M33 survive | | `make mutants` in `.ci/run` |
+| Whole `.ci/run`, 8 cores | under 30 minutes | 2,828 s (47 minutes): lint, elab, formal and test 762 s, mutants 2,039 s | | `.ci/run` |
 
 The following sizes were measured in the 10-bit variant on earlier states of
 these units during this work, and were not repeated on the final tree.
@@ -200,6 +200,6 @@ suite are listed in `dv/tb/known_issues.list`, and the run counts them apart.
   run on M30 did not finish in 40 minutes, and none is proved. All five are
   named in `dv/mutants/survivors.list`.
 - `.ci/run` takes longer than 30 minutes on this 8-core machine. Lint, elab,
-  formal and test took 762 s, and the mutant table over 31 minutes more, because most
+  formal and test took 762 s, and the mutant table 2,039 s more (2,828 s in all), because most
   rows rebuild the top-level testbench and the five survivors run their whole
   test lists.
