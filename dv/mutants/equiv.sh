@@ -1,47 +1,91 @@
 #!/usr/bin/env bash
 # =============================================================================
-# equiv.sh : prove listed survivors equivalent with eqy
+# equiv.sh : prove mutant rows equivalent with eqy
 # =============================================================================
-# Usage: dv/mutants/equiv.sh [ID...], every proof under equiv/ by default.
-# Each proof equiv/ID.eqy names the original tree @GOLD@ and the mutated copy
-# @GATE@. A proof that fails, errors or does not finish fails the run.
+# Usage: dv/mutants/equiv.sh [ID...], every row with a proof under equiv/ by
+# default. A row's proofs are equiv/ID.eqy and equiv/ID_*.eqy, one per
+# configuration, each naming the original tree @GOLD@ and the mutated copy
+# @GATE@. A row is proved when every one of its proofs passes. A proof that
+# finds a difference, errors or does not finish fails the run.
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 
 table=dv/mutants/mutants.tsv
+limit=${EQUIV_TIMEOUT:-1800}
 ids=("$@")
 if [[ ${#ids[@]} -eq 0 ]]; then
-  mapfile -t ids < <(ls dv/mutants/equiv/*.eqy 2> /dev/null | xargs -n1 basename | sed 's/\.eqy$//')
+  mapfile -t ids < <(ls dv/mutants/equiv/*.eqy 2> /dev/null | xargs -n1 basename | sed 's/[_.].*$//' | sort -uV)
 fi
+
+# Mutated copy of the design files of one row
+make_gate() {
+  local id=$1 gate=$2 file line old new found
+  mkdir -p "$gate"
+  git ls-files -z rtl syn/models | xargs -0 cp --parents -t "$gate"
+  IFS=$'\t' read -r _ _ file line old new _ < <(awk -F '\t' -v id="$id" '$1 == id' "$table")
+  [[ -n "${file:-}" && -f "$gate/$file" ]] || return 1
+  found=$(awk -v old="$old" -v want="$line" '
+    { text = $0; sub(/^[ \t]+/, "", text) }
+    text == old { d = NR - want; if (d < 0) d = -d; if (best == "" || d < bestd) { best = NR; bestd = d } }
+    END { print best }' "$gate/$file")
+  [[ -n "$found" ]] || return 1
+  MUTANT_NEW="$new" awk -v n="$found" '
+    NR == n { indent = $0; sub(/[^ \t].*$/, "", indent); print indent ENVIRON["MUTANT_NEW"]; next }
+    { print }' "$gate/$file" > "$gate/mutant.sv" && mv "$gate/mutant.sv" "$gate/$file"
+}
+
+# Verdict of one proof from its eqy log: proved, different or undecided
+verdict() {
+  local log=$1 status=$2
+  if [[ $status -eq 0 ]] && grep -q "Successfully proved designs equivalent" "$log"; then
+    echo proved
+  elif grep -q "partitions not equivalent" "$log"; then
+    echo different
+  else
+    echo undecided
+  fi
+}
+
+# The partition pass recurses deeply on a merged module
+ulimit -s unlimited 2> /dev/null
 
 status=0
 for id in "${ids[@]}"; do
   work=build/equiv/$id
   rm -rf "$work"
-  mkdir -p "$work/gate"
-  git ls-files -z rtl | xargs -0 cp --parents -t "$work/gate"
-
-  IFS=$'\t' read -r _ _ file line old new _ < <(awk -F '\t' -v id="$id" '$1 == id' "$table")
-  found=$(awk -v old="$old" -v want="$line" '
-    { text = $0; sub(/^[ \t]+/, "", text) }
-    text == old { d = NR - want; if (d < 0) d = -d; if (best == "" || d < bestd) { best = NR; bestd = d } }
-    END { print best }' "$work/gate/$file")
-  if [[ -z "$found" ]]; then
-    echo "$id GONE (old text no longer in $file)"
+  mkdir -p "$work"
+  if ! make_gate "$id" "$work/gate"; then
+    echo "$id GONE (no row or its old text is no longer in the file)"
     status=1
     continue
   fi
-  MUTANT_NEW="$new" awk -v n="$found" '
-    NR == n { indent = $0; sub(/[^ \t].*$/, "", indent); print indent ENVIRON["MUTANT_NEW"]; next }
-    { print }' "$work/gate/$file" > "$work/mutant.sv" && mv "$work/mutant.sv" "$work/gate/$file"
 
-  sed -e "s#@GOLD@#$PWD#g" -e "s#@GATE@#$PWD/$work/gate#g" "dv/mutants/equiv/$id.eqy" > "$work/$id.eqy"
-  if (cd "$work" && timeout "${EQUIV_TIMEOUT:-3600}" eqy -j "${EQUIV_JOBS:-1}" -f "$id.eqy" > eqy.log 2>&1) &&
-    grep -q "Successfully proved designs equivalent" "$work/eqy.log"; then
-    echo "$id proved equivalent ($work/eqy.log)"
-  else
-    echo "$id NOT PROVED ($work/eqy.log)"
+  proofs=$(ls dv/mutants/equiv/"$id".eqy dv/mutants/equiv/"$id"_*.eqy 2> /dev/null)
+  if [[ -z "$proofs" ]]; then
+    echo "$id NO PROOF under dv/mutants/equiv"
     status=1
+    continue
   fi
+
+  row=proved
+  for proof in $proofs; do
+    name=$(basename "$proof" .eqy)
+    start=$SECONDS
+    sed -e "s#@GOLD@#$PWD#g" -e "s#@GATE@#$PWD/$work/gate#g" "$proof" > "$work/$name.eqy"
+    (cd "$work" && timeout "$limit" eqy -j "${EQUIV_JOBS:-1}" -f "$name.eqy" > "$name.log" 2>&1)
+    result=$(verdict "$work/$name.log" $?)
+    echo "$id $name $result $((SECONDS - start)) s ($work/$name.log)"
+    case $result in
+      proved) ;;
+      different) row=different ;;
+      *) [[ $row == proved ]] && row=undecided ;;
+    esac
+  done
+
+  case $row in
+    proved) echo "$id proved equivalent" ;;
+    different) echo "$id NOT EQUIVALENT"; status=1 ;;
+    *) echo "$id UNDECIDED"; status=1 ;;
+  esac
 done
 exit $status
