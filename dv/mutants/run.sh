@@ -10,26 +10,30 @@
 # applied to a fresh copy of the tree under build/mutants/, each bench is
 # built once there, and the tests run in order until one kills. A failing
 # test, the cycle watchdog included, kills the mutant. A build error or a
-# wall-clock time-out is no kill. Survivors named in survivors.list with a
-# reason are reported and do not fail the run. MUTANT_SEARCH=FILE runs the
-# "bench test seed" lines of FILE instead, to find the test of a new row.
-# MUTANT_CHECK=1 only finds each row's line, to list the rows that are gone.
+# wall-clock time-out is no kill. A row that survivors.list names as proved
+# runs its eqy proof instead of its tests, and a waived survivor is reported
+# and does not fail the run. MUTANT_SEARCH=FILE runs the "bench test seed"
+# lines of FILE instead, to find the test of a new row. MUTANT_CHECK=1 only
+# finds each row's line, to list the rows that are gone.
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 
 table=dv/mutants/mutants.tsv
-waived=dv/mutants/survivors.list
+survivors=dv/mutants/survivors.list
 units=" $* "
 root=build/mutants${MUTANT_CHECK:+_check}
 results=$root/results
 cores=$(nproc)
 
-# Two compile threads per mutant, so a 2-core machine runs one at a time.
-# Mutant benches are compiled without optimization, which halves their
-# compile time and costs little on one short test.
+# Mutant benches are compiled without optimization, which costs little on
+# their short tests. Each generated C++ file is compiled on its own
+# (--output-groups 0), so the compiler cache serves every file of a copy that
+# the mutated line leaves unchanged, and a copy costs mostly its verilation.
 jobs=${MUTANT_JOBS:-$(((cores + 1) / 2))}
 build_jobs=${MUTANT_BUILD_JOBS:-2}
 build_opt=${MUTANT_OPT:--O0}
+tb_flags="$(make -s --no-print-directory --eval='mutant-flags: ; $(info $(value TB_FLAGS))' mutant-flags) --output-groups 0"
+max_waived=2
 
 # Mutant copies differ in one line, so most generated C++ is shared through
 # the compiler cache
@@ -41,6 +45,14 @@ if command -v ccache > /dev/null 2>&1; then
 fi
 rm -rf "$root"
 mkdir -p "$results"
+
+# Survivors accepted by proof or by waiver
+kind_ids() {
+  echo " $(awk -F '\t' -v kind="$1" '$2 == kind { printf "%s ", $1 }' "$survivors" 2> /dev/null)"
+}
+proved=$(kind_ids proved)
+waived_ids=$(kind_ids waived)
+open_ids=$(kind_ids open)
 
 # Build target and binary of a bench name
 bench_build() {
@@ -82,6 +94,17 @@ run_one() {
     return
   fi
 
+  # A proved row runs its proof on the same line instead of its tests
+  if [[ "$proved" == *" $id "* && -z "${MUTANT_SEARCH:-}" ]]; then
+    rm -rf "$work"
+    if bash dv/mutants/equiv.sh "$id" > "$root/$id.equiv.log" 2>&1; then
+      echo "$id proved $((SECONDS - start)) s, eqy" > "$results/$id"
+    else
+      echo "$id not-proved $((SECONDS - start)) s ($root/$id.equiv.log)" > "$results/$id"
+    fi
+    return
+  fi
+
   MUTANT_NEW="$new" awk -v n="$found" '
     NR == n {
       indent = $0; sub(/[^ \t].*$/, "", indent)
@@ -117,7 +140,8 @@ run_one() {
       return
     fi
     if [[ "$built" != *" $bench "* ]]; then
-      if ! make -C "$work" "$target" TB_JOBS="$build_jobs" TB_OPT="$build_opt" >> "$work/build.log" 2>&1; then
+      if ! make -C "$work" "$target" TB_JOBS="$build_jobs" TB_OPT="$build_opt" TB_FLAGS="$tb_flags" \
+        >> "$work/build.log" 2>&1; then
         echo "$id build-error $((SECONDS - start)) s" > "$results/$id"
         return
       fi
@@ -138,13 +162,67 @@ run_one() {
   echo "$id $outcome $((SECONDS - start)) s, $bench $test $seed" > "$results/$id"
 }
 
-# Top-level rows first, because their builds are the longest
-rows=$(awk -F '\t' '$1 ~ /^M[0-9]+$/ { print ($7 ~ /^tb-/ ? 0 : 1) "\t" $0 }' "$table" | sort -s -k1,1 | cut -f2-)
+# Proofs first, beside the reference builds, then the longest rows: listed
+# survivors that run a whole top-level list, rows that build the top-level
+# bench, and unit rows
+rows=$(awk -F '\t' -v proved="$proved" -v listed="$waived_ids $open_ids" '
+  $1 ~ /^M[0-9]+$/ {
+    rank = ($7 ~ /^tb-/) ? 2 : 3
+    if (index(listed, " " $1 " ") && $7 ~ /tb-/) rank = 1
+    if (index(proved, " " $1 " ") && ENVIRON["MUTANT_SEARCH"] == "") rank = 0
+    print rank "\t" $0
+  }' "$table" | sort -s -k1,1)
 
+waived_count=$(wc -w <<< "$waived_ids")
+
+selected() {
+  [[ "$units" != "  " && "$units" != *" $1 "* ]] && return 1
+  [[ -n "${MUTANT_IDS:-}" && " $MUTANT_IDS " != *" $2 "* ]] && return 1
+  return 0
+}
+
+# Reference builds of the original tree fill the compiler cache for the
+# copies. A bench gets one when the first tries of two or more selected rows
+# build it, because a single row gains nothing from it.
+reference_pid=""
+if [[ -z "${MUTANT_CHECK:-}" ]]; then
+  benches=$(while IFS=$'\t' read -r rank id unit file line old new tests; do
+    selected "$unit" "$id" && [[ $rank -gt 0 ]] && echo "${tests%% *}"
+  done <<< "$rows" | sort | uniq -c | awk '$1 >= 2 { print $2 }')
+  targets=()
+  for bench in $benches; do
+    read -r target _ < <(bench_build "$bench") && targets+=("$target")
+  done
+  if [[ ${#targets[@]} -gt 0 ]]; then
+    reference=$root/reference
+    (
+      start=$SECONDS
+      mkdir -p "$reference"
+      git ls-files -z | xargs -0 cp --parents -t "$reference"
+      if make -C "$reference" -j"$jobs" "${targets[@]}" TB_JOBS="$build_jobs" TB_OPT="$build_opt" \
+        TB_FLAGS="$tb_flags" > "$root/reference.log" 2>&1; then
+        echo "reference builds ${targets[*]} took $((SECONDS - start)) s"
+      else
+        echo "reference builds failed, the rows build without them ($root/reference.log)"
+      fi
+      rm -rf "$reference"
+    ) &
+    reference_pid=$!
+  fi
+fi
+
+# The reference builds hold one slot until the first row that needs them
 running=0
-while IFS=$'\t' read -r id unit file line old new tests; do
-  [[ "$units" != "  " && "$units" != *" $unit "* ]] && continue
-  [[ -n "${MUTANT_IDS:-}" && " $MUTANT_IDS " != *" $id "* ]] && continue
+[[ -n "$reference_pid" ]] && running=1
+while IFS=$'\t' read -r rank id unit file line old new tests; do
+  selected "$unit" "$id" || continue
+  if [[ $rank -gt 0 && -n "$reference_pid" ]]; then
+    if kill -0 "$reference_pid" 2> /dev/null; then
+      wait "$reference_pid"
+      running=$((running - 1))
+    fi
+    reference_pid=""
+  fi
   run_one "$id" "$unit" "$file" "$line" "$old" "$new" "$tests" < /dev/null &
   running=$((running + 1))
   if [[ $running -ge $jobs ]]; then
@@ -161,6 +239,8 @@ wait
 killed=0
 survived=0
 excused=0
+unresolved=0
+equivalent=0
 gone=0
 broken=0
 for result in $(ls "$results" | sort -V); do
@@ -170,10 +250,17 @@ for result in $(ls "$results" | sort -V); do
       killed=$((killed + 1))
       echo "$id killed ($detail)"
       ;;
+    proved)
+      equivalent=$((equivalent + 1))
+      echo "$id proved equivalent ($detail)"
+      ;;
     survived)
-      if grep -q "^$id[[:space:]]" "$waived" 2> /dev/null; then
+      if [[ "$waived_ids" == *" $id "* ]]; then
         excused=$((excused + 1))
-        echo "$id survived ($detail), listed: $(grep "^$id[[:space:]]" "$waived" | cut -f2-)"
+        echo "$id survived ($detail), waived: $(grep "^$id[[:space:]]" "$survivors" | cut -f3-)"
+      elif [[ "$open_ids" == *" $id "* ]]; then
+        unresolved=$((unresolved + 1))
+        echo "$id survived ($detail), open: $(grep "^$id[[:space:]]" "$survivors" | cut -f3-)"
       else
         survived=$((survived + 1))
         echo "$id SURVIVED ($detail, $root/$id/test.log)"
@@ -193,5 +280,9 @@ for result in $(ls "$results" | sort -V); do
   esac
 done
 
-echo "mutants: $killed killed, $excused listed survivors, $survived unlisted survivors, $gone gone, $broken not run"
+if [[ $waived_count -gt $max_waived ]]; then
+  echo "survivors.list waives $waived_count rows, at most $max_waived may be waived"
+  broken=$((broken + 1))
+fi
+echo "mutants: $killed killed, $equivalent proved equivalent, $excused waived survivors, $unresolved open survivors, $survived unlisted survivors, $gone gone, $broken not run or failed"
 [[ $survived -eq 0 && $gone -eq 0 && $broken -eq 0 ]]
