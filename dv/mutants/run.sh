@@ -42,6 +42,7 @@ if command -v ccache > /dev/null 2>&1; then
   export CCACHE_DIR=${CCACHE_DIR:-$PWD/build/ccache}
   export CCACHE_BASEDIR=$PWD
   export CCACHE_NOHASHDIR=1
+  export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
 fi
 rm -rf "$root"
 mkdir -p "$results"

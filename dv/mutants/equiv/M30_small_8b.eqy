@@ -6,13 +6,13 @@
 read_slang -D SYNTHESIS --keep-hierarchy --top dy_rdo_load -G Cfg=DyCfg8bit -G MaxLog2n=3 @GOLD@/rtl/pkg/dy_pkg.sv @GOLD@/rtl/rdo/dy_rdo_pkg.sv @GOLD@/rtl/rdo/dy_rdo_load.sv -y @GOLD@/rtl/rdo -y @GOLD@/rtl/common
 blackbox dy_rdo_xform*
 prep -top dy_rdo_load
-setundef -zero
+setundef -zero -init
 
 [gate]
 read_slang -D SYNTHESIS --keep-hierarchy --top dy_rdo_load -G Cfg=DyCfg8bit -G MaxLog2n=3 @GATE@/rtl/pkg/dy_pkg.sv @GATE@/rtl/rdo/dy_rdo_pkg.sv @GATE@/rtl/rdo/dy_rdo_load.sv -y @GATE@/rtl/rdo -y @GATE@/rtl/common
 blackbox dy_rdo_xform*
 prep -top dy_rdo_load
-setundef -zero
+setundef -zero -init
 
 [collect *]
 join *
