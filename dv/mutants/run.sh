@@ -36,7 +36,9 @@ tb_flags="$(make -s --no-print-directory --eval='mutant-flags: ; $(info $(value 
 max_waived=2
 
 # Mutant copies differ in one line, so most generated C++ is shared through
-# the compiler cache
+# the compiler cache. The precompiled header of a copy is seconds old when
+# its files compile, and ccache would miss on about half of them unless told
+# to skip its check of include file times.
 if command -v ccache > /dev/null 2>&1; then
   export OBJCACHE=ccache
   export CCACHE_DIR=${CCACHE_DIR:-$PWD/build/ccache}
