@@ -68,6 +68,7 @@ for id in "${ids[@]}"; do
   fi
 
   row=proved
+  row_start=$SECONDS
   for proof in $proofs; do
     name=$(basename "$proof" .eqy)
     start=$SECONDS
@@ -82,10 +83,11 @@ for id in "${ids[@]}"; do
     esac
   done
 
+  took="$((SECONDS - row_start)) s"
   case $row in
-    proved) echo "$id proved equivalent" ;;
-    different) echo "$id NOT EQUIVALENT"; status=1 ;;
-    *) echo "$id UNDECIDED"; status=1 ;;
+    proved) echo "$id proved equivalent, $took" ;;
+    different) echo "$id NOT EQUIVALENT, $took"; status=1 ;;
+    *) echo "$id UNDECIDED, $took"; status=1 ;;
   esac
 done
 exit $status
