@@ -28,8 +28,9 @@ cores=$(nproc)
 # Mutant benches are compiled without optimization, which costs little on
 # their short tests. Each generated C++ file is compiled on its own
 # (--output-groups 0), so the compiler cache serves every file of a copy that
-# the mutated line leaves unchanged, and a copy costs mostly its verilation.
-jobs=${MUTANT_JOBS:-$(((cores + 1) / 2))}
+# the mutated line leaves unchanged, and a copy costs mostly its verilation,
+# which is single-threaded. So as many rows run as there are cores.
+jobs=${MUTANT_JOBS:-$cores}
 build_jobs=${MUTANT_BUILD_JOBS:-2}
 build_opt=${MUTANT_OPT:--O0}
 tb_flags="$(make -s --no-print-directory --eval='mutant-flags: ; $(info $(value TB_FLAGS))' mutant-flags) --output-groups 0"
@@ -166,15 +167,25 @@ run_one() {
 }
 
 # Proofs first, beside the reference builds, then the longest rows: listed
-# survivors that run a whole top-level list, rows that build the top-level
-# bench, and unit rows
+# survivors that run a whole top-level list, a top-level bench that only one
+# row builds and so builds without the cache, the other top-level rows, and
+# unit rows
 rows=$(awk -F '\t' -v proved="$proved" -v listed="$waived_ids $open_ids" '
   $1 ~ /^M[0-9]+$/ {
-    rank = ($7 ~ /^tb-/) ? 2 : 3
-    if (index(listed, " " $1 " ") && $7 ~ /tb-/) rank = 1
-    if (index(proved, " " $1 " ") && ENVIRON["MUTANT_SEARCH"] == "") rank = 0
-    print rank "\t" $0
-  }' "$table" | sort -s -k1,1)
+    line[NR] = $0
+    split($7, first, " ")
+    bench[NR] = first[1]
+    if (!index(proved, " " $1 " ")) count[first[1]]++
+  }
+  END {
+    for (n in line) {
+      split(line[n], field, "\t")
+      rank = (bench[n] ~ /^tb-/) ? (count[bench[n]] > 1 ? 3 : 2) : 4
+      if (index(listed, " " field[1] " ") && field[7] ~ /tb-/) rank = 1
+      if (index(proved, " " field[1] " ") && ENVIRON["MUTANT_SEARCH"] == "") rank = 0
+      printf "%d\t%d\t%s\n", rank, n, line[n]
+    }
+  }' "$table" | sort -n -k1,1 -k2,2 | cut -f1,3-)
 
 waived_count=$(wc -w <<< "$waived_ids")
 
