@@ -11,8 +11,8 @@
 # built once there, and the tests run in order until one kills. A failing
 # test, the cycle watchdog included, kills the mutant. A build error or a
 # wall-clock time-out is no kill. A row that survivors.list names as proved
-# runs its eqy proof instead of its tests, and a waived survivor is reported
-# and does not fail the run. MUTANT_SEARCH=FILE runs the "bench test seed"
+# runs its eqy proof instead of its tests, and a waived or open survivor is
+# reported and does not fail the run. MUTANT_SEARCH=FILE runs the "bench test seed"
 # lines of FILE instead, to find the test of a new row. MUTANT_CHECK=1 only
 # finds each row's line, to list the rows that are gone.
 set -uo pipefail
