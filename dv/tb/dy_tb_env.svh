@@ -32,6 +32,11 @@ class dy_tb_settings;
   int unsigned max_cycles_per_ctu;  // throughput target, zero for none
   int unsigned min_pred_busy;  // predictor busy target in percent
 
+  // 4x4 chain tests
+  string mix;  // recipe of a picture composed block by block
+  int unsigned reset_after = 1500;  // earliest reset under traffic, cycles after START
+  int unsigned reset_spread = 6000;
+
   function new(string name);
     this.name = name;
   endfunction
@@ -242,6 +247,9 @@ class dy_tb_settings;
         qpmap = "extremes";
       end
 
+      // 4x4 chain timing
+      "chain_nxn", "chain_fire", "chain_reset", "chain_random": dy_tb_chain::select(this, bit_depth);
+
       // Corner cases of the requirements
       "nxn_bottom_left": begin
         source = "fine";
@@ -409,6 +417,7 @@ class dy_tb_env;
   function bit make_picture();
     string path;
     picture = new(settings.width, settings.height, bit_depth);
+    if (settings.mix != "") return dy_tb_chain::compose(picture, settings.mix, cases_dir, $urandom);
     if (settings.synthetic) begin
       picture.synthesize(settings.source, $urandom);
       return 1;
@@ -450,6 +459,7 @@ class dy_tb_env;
           th8: 32'd1200 << (2 * (bit_depth - 8))
       };
       "never": job.thresh = '{th32: 32'd1, th16: 32'd1, th8: 32'd1};
+      "chain": job.thresh = dy_tb_chain::thresholds(bit_depth);
       "random":
       job.thresh = '{
           th32: $urandom_range(400000),
@@ -618,6 +628,12 @@ class dy_tb_env;
                 reach.late_pus_bottom_left
                 ));
         end
+      end
+
+      "nxn_share", "fire_nxn": begin
+        string problems[$];
+        dy_tb_chain::check(reach, settings.reach, problems);
+        foreach (problems[i]) error(problems[i]);
       end
 
       // Mode 34 is never a candidate, because no pruner bin and no MPM
@@ -1254,7 +1270,7 @@ class dy_tb_env;
     end
 
     for (int unsigned r = 0; r < settings.reset_midway; r++) begin
-      run_job(done, 1500 + $urandom_range(6000));
+      run_job(done, settings.reset_after + $urandom_range(settings.reset_spread));
       if (done) error("job finished before the reset, so the reset was not under traffic");
       syn.drop_cut = 1;
       rec.drop_cut = 1;

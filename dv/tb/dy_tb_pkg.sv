@@ -25,6 +25,7 @@ package dy_tb_pkg;
   `include "dy_tb_axis_sink.svh"
   `include "dy_tb_scoreboard.svh"
   `include "dy_tb_replay.svh"
+  `include "dy_tb_chain.svh"
   `include "dy_tb_env.svh"
 
 endpackage
