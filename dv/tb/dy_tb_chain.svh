@@ -97,6 +97,7 @@ class dy_tb_chain;
     qp_min                  = -6 * (int'(bit_depth) - 8);
     settings.mix            = "random";
     settings.tile_cols      = $urandom_range(4, 1);
+
     // A single tile runs its chain alone, so it gets the smaller pictures
     if (settings.tile_cols == 1) begin
       settings.width  = 8 * $urandom_range(40, 1);
@@ -106,6 +107,7 @@ class dy_tb_chain;
       settings.width  = 64 * (ctu_columns - 1) + 8 * $urandom_range(8, 1);
       settings.height = 8 * $urandom_range(settings.tile_cols > 2 ? 8 : 12, 1);
     end
+
     settings.pic_qp         = qp_min + int'($urandom_range(51 - qp_min));
     settings.qpmap          = $urandom_range(1) ? "random" : "off";
     settings.thresholds     = kinds[$urandom_range(4)];
