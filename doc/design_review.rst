@@ -12,7 +12,9 @@ specification or the interface document, and every finding names the test or
 run that covers it. The status column says whether that test exists and what
 it gave on the current design. DR-16 to DR-19 come from the review of the
 later changes that added the mode pruner, one RDO result port per lane and
-the overlap of chroma with the next region's luma. Test names refer to ``dv/tb/tests.list``
+the overlap of chroma with the next region's luma, and DR-20 and DR-21 from
+the review of the 4×4 fast path of the RDO datapath (microarchitecture
+document, section 4.1). Test names refer to ``dv/tb/tests.list``
 (``make test``), ``dv/tb/tests_long.list`` (``make test-tb-long``) and the
 unit test lists.
 
@@ -203,3 +205,29 @@ The findings are listed in the following table.
      - Default top-level list with assertions on, and the RDO unit test
        ``full_rate``
      - passes
+   * - DR-20
+     - medium
+     - With the fast path, the 4×4 loop adds up to about 37 cycles in the
+       8-bit variant (the step latencies that ``chain_nxn`` prints, with 12
+       cycles of RDO in place of 56), three below the budget of 40. The 4×4
+       request still shares the RDO request port. When the large lane runs
+       tile B's 32×32 TU and tile C's chroma of a 32×32 CU issues its four
+       16×16 requests, two fill the large queue and the third waits at the
+       port. Tile A's 4×4 request behind it waits until the large lane takes
+       its next TU, up to 64 cycles at one beat per cycle.
+     - Proposed and not made: one request port per queue, or a port that
+       passes any request whose queue has room.
+     - ``perf_4k_off`` and ``chain_nxn`` print the wait from shortlist to
+       RDO request in their ``PERF`` lines. No unit test fills the large
+       queue ahead of a 4×4 request.
+     - open
+   * - DR-21
+     - low
+     - Every 4×4 TU takes the fast path, so the small lane's transform
+       instances receive 8-point strips only, yet their 4-point outputs and
+       DST blocks are still built. They are logic that never carries a job.
+     - Proposed: build the small lane's instances without the 4-point
+       outputs and the DST blocks.
+     - Cell count of the small lane's ``dy_rdo_xform`` sets before and
+       after, with the command of microarchitecture section 8.4
+     - open
