@@ -12,9 +12,10 @@ specification or the interface document, and every finding names the test or
 run that covers it. The status column says whether that test exists and what
 it gave on the current design. DR-16 to DR-19 come from the review of the
 later changes that added the mode pruner, one RDO result port per lane and
-the overlap of chroma with the next region's luma, and DR-20 and DR-21 from
-the review of the 4×4 fast path of the RDO datapath (microarchitecture
-document, section 4.1). Test names refer to ``dv/tb/tests.list``
+the overlap of chroma with the next region's luma, and DR-20 to DR-22 from
+the review of the shorter 4×4 loop: the 4×4 fast path of the RDO datapath
+(microarchitecture document, section 4.1), the earlier open done of the
+neighbor manager and the earlier grant of the scheduler. Test names refer to ``dv/tb/tests.list``
 (``make test``), ``dv/tb/tests_long.list`` (``make test-tb-long``) and the
 unit test lists.
 
@@ -231,3 +232,19 @@ The findings are listed in the following table.
      - Cell count of the small lane's ``dy_rdo_xform`` sets before and
        after, with the command of microarchitecture section 8.4
      - open
+   * - DR-22
+     - high
+     - The neighbor manager pulses ``open_done`` one cycle before it writes
+       the reference slots, which is safe only while the scheduler registers
+       ``open_done`` before it offers a pass. A scheduler that lets a slot be
+       used in the ``open_done`` cycle grants a pass that reads the old set.
+       With both changes in one tree, ``chain_random`` seed 64 (992×8, four
+       tiles, QP 31) fails the neighbor manager's read-after-write assertion
+       about 950 cycles after START, and ``chain_fire`` seed 74 and
+       ``chain_random`` seed 68 fail it too. With the neighbor change alone
+       the three tests pass.
+     - Either the scheduler registers ``open_done`` before it offers a pass,
+       or ``open_done`` is pulsed with the slot write. The two changes must
+       agree on one rule before they are merged.
+     - ``chain_random`` seeds 64 and 68, ``chain_fire`` seed 74
+     - open, fails with both changes
