@@ -240,7 +240,7 @@ The findings are listed in the following table.
        used in the ``open_done`` cycle grants a pass that reads the old set.
        With both changes in one tree, ``chain_random`` seed 64 (992×8, four
        tiles, QP 31) fails the neighbor manager's read-after-write assertion
-       about 950 cycles after START, and ``chain_fire`` seed 74 and
+       in its first 1,000 cycles, and ``chain_fire`` seed 74 and
        ``chain_random`` seed 68 fail it too. With the neighbor change alone
        the three tests pass.
      - Either the scheduler registers ``open_done`` before it offers a pass,
