@@ -54,6 +54,7 @@ module dy_pred
   localparam int unsigned PairSize = 14;
   localparam int unsigned CtxDepth = 3;
   localparam int unsigned OutDepth = 6;
+  localparam int unsigned OrigDepth = 12;
   localparam int unsigned RateWidth = LambdaSatdW;
   localparam int unsigned PartWidth = SampleWidth + 3;
   localparam int unsigned DcWidth = PartWidth + 4;
@@ -126,7 +127,7 @@ module dy_pred
     logic           add_rate;
     logic           last;
     dy_mode_t [1:0] mode;
-    rate_t [1:0]    rate;
+    rate_t          rate;
     dy_mode_t [2:0] mpm;
     logic [2:0]     num;
   } satd_tag_t;
@@ -140,6 +141,8 @@ module dy_pred
   logic           ctx_valid;
   ctx_t           ctx_in;
   ctx_t           ctx_head;
+  logic           fifo_valid;
+  ctx_t           fifo_head;
   logic     [1:0] ctx_count;
   logic           build_valid_q;
   dy_pass_t       build_pass_q;
@@ -248,7 +251,10 @@ module dy_pred
     endcase
   end
 
-  assign ctx_push = build_valid_q;
+  // A context built while the FIFO is empty can start in its build cycle
+  assign ctx_valid = fifo_valid || build_valid_q;
+  assign ctx_head  = fifo_valid ? fifo_head : ctx_in;
+  assign ctx_push  = build_valid_q && !(ctx_pop && !fifo_valid);
 
   dy_fifo #(
       .data_t(ctx_t),
@@ -259,9 +265,9 @@ module dy_pred
       .in_valid_i (ctx_push),
       .in_ready_o (ctx_ready),
       .in_data_i  (ctx_in),
-      .out_valid_o(ctx_valid),
-      .out_ready_i(ctx_pop),
-      .out_data_o (ctx_head),
+      .out_valid_o(fifo_valid),
+      .out_ready_i(ctx_pop && fifo_valid),
+      .out_data_o (fifo_head),
       .count_o    (ctx_count)
   );
 
@@ -270,6 +276,7 @@ module dy_pred
   // ===========================================================================
 
   logic                      issue;
+  logic                      md_use;
   beat_t                     beat;
   logic       [         4:0] origin_x;
   logic       [         4:0] origin_y;
@@ -280,8 +287,9 @@ module dy_pred
 
   dy_pred_issue #(
       .info_t  (pass_info_t),
-      .beat_t  (beat_t),
-      .OutDepth(OutDepth)
+      .beat_t   (beat_t),
+      .OutDepth (OutDepth),
+      .OrigDepth(OrigDepth)
   ) u_issue (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -291,6 +299,7 @@ module dy_pred
       .md_req_valid_o(md_req_valid_o),
       .md_req_ready_i(md_req_ready_i),
       .md_req_o      (md_req_o),
+      .md_use_i      (md_use),
       .issue_o       (issue),
       .beat_o        (beat),
       .origin_x_o    (origin_x),
@@ -458,15 +467,47 @@ module dy_pred
   // Originals
   // ===========================================================================
 
-  // The MD store answers in the tap stage. Three registers line the
-  // originals up with the predicted samples.
-  dy_md_rsp_t orig_p_q;
-  dy_md_rsp_t orig_s_q;
-  dy_md_rsp_t orig_r_q;
+  // Words arrive in beat order up to a pass ahead of their beat and wait in
+  // a small buffer. A word that arrives in its own tap stage bypasses it.
+  localparam int unsigned OrigPtrWidth = $clog2(OrigDepth);
+
+  typedef logic [OrigPtrWidth-1:0] orig_ptr_t;
+
+  dy_md_rsp_t [OrigDepth-1:0] orig_buf_q;
+  orig_ptr_t                  orig_wr_q;
+  orig_ptr_t                  orig_rd_q;
+  logic       [OrigPtrWidth:0] orig_count_q;
+  dy_md_rsp_t                 orig_word;
+  dy_md_rsp_t                 orig_p_q;
+  dy_md_rsp_t                 orig_s_q;
+  dy_md_rsp_t                 orig_r_q;
+
+  assign md_use    = m_valid_q && m_beat_q.info.rmd;
+  assign orig_word = (orig_count_q == '0) ? md_rsp_i : orig_buf_q[orig_rd_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      orig_wr_q    <= '0;
+      orig_rd_q    <= '0;
+      orig_count_q <= '0;
+    end else begin
+      if (md_rsp_valid_i) begin
+        orig_wr_q <= (32'(orig_wr_q) == OrigDepth - 1) ? '0 : orig_wr_q + 1'b1;
+      end
+      if (md_use) begin
+        orig_rd_q <= (32'(orig_rd_q) == OrigDepth - 1) ? '0 : orig_rd_q + 1'b1;
+      end
+      orig_count_q <= orig_count_q + (OrigPtrWidth + 1)'(md_rsp_valid_i)
+                    - (OrigPtrWidth + 1)'(md_use);
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (md_rsp_valid_i) begin
-      orig_p_q <= md_rsp_i;
+      orig_buf_q[orig_wr_q] <= md_rsp_i;
+    end
+    if (md_use) begin
+      orig_p_q <= orig_word;
     end
     if (p_valid_q && p_beat_q.info.rmd) begin
       orig_s_q <= orig_p_q;
@@ -485,6 +526,7 @@ module dy_pred
   satd_tag_t                satd_tag;
   logic                     satd_valid;
   dy_satd_t  [         1:0] satd;
+  dy_satd_t  [         1:0] satd_bias;
 
   always_comb begin
     for (int lane = 0; lane < NumLanes; lane++) begin
@@ -507,9 +549,17 @@ module dy_pred
     satd_in_tag.add_rate   = r_beat_q.add_rate;
     satd_in_tag.last       = r_beat_q.last;
     satd_in_tag.mode       = r_beat_q.info.mode;
-    satd_in_tag.rate       = r_beat_q.info.rate;
+    satd_in_tag.rate       = r_beat_q.info.rate[0];
     satd_in_tag.mpm        = r_beat_q.info.mpm;
     satd_in_tag.num        = r_beat_q.info.num;
+
+    // 4x4 RMD costs leave the SATD with their rates added
+    for (int h = 0; h < 2; h++) begin
+      satd_bias[h] = dy_satd_t'(1);
+      if (r_beat_q.info.quad) begin
+        satd_bias[h] = dy_satd_t'({r_beat_q.info.rate[h], 1'b1});
+      end
+    end
   end
 
   dy_satd #(
@@ -521,6 +571,7 @@ module dy_pred
       .valid_i   (r_valid_q),
       .quad_i    (r_beat_q.info.shape == ShapeQuad || !r_beat_q.info.rmd),
       .bottom_i  (r_beat_q.bottom),
+      .bias_i    (satd_bias),
       .tag_i     (satd_in_tag),
       .residual_i(residual),
       .valid_o   (satd_valid),
@@ -613,7 +664,9 @@ module dy_pred
   a_ctx_room : assert property (@(posedge clk_i) disable iff (!rst_ni)
     ctx_push |-> ctx_ready);
   a_md_answer : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    md_rsp_valid_i == (m_valid_q && m_beat_q.info.rmd));
+    md_use |-> orig_count_q != '0 || md_rsp_valid_i);
+  a_orig_bound : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    32'(orig_count_q) <= OrigDepth);
   a_out_room : assert property (@(posedge clk_i) disable iff (!rst_ni)
     out_push |-> out_ready);
   a_list_entry : assert property (@(posedge clk_i) disable iff (!rst_ni)

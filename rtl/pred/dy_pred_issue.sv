@@ -1,13 +1,14 @@
 // =============================================================================
-// dy_pred_issue.sv : predictor beat issue and output credits
+// dy_pred_issue.sv : predictor beat issue, original prefetch, credits
 // =============================================================================
 
 module dy_pred_issue
   import dy_pkg::*;
 #(
-    parameter type         info_t   = logic,
-    parameter type         beat_t   = logic,
-    parameter int unsigned OutDepth = 6
+    parameter type         info_t    = logic,
+    parameter type         beat_t    = logic,
+    parameter int unsigned OutDepth  = 6,
+    parameter int unsigned OrigDepth = 12
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -19,6 +20,7 @@ module dy_pred_issue
     output logic       md_req_valid_o,
     input  logic       md_req_ready_i,
     output dy_md_req_t md_req_o,
+    input  logic       md_use_i,
 
     output logic        issue_o,
     output beat_t       beat_o,
@@ -27,9 +29,50 @@ module dy_pred_issue
 );
 
   localparam int unsigned CreditWidth = 3;
+  localparam int unsigned OrigWidth = $clog2(OrigDepth + 1);
 
   typedef logic [CreditWidth-1:0] credit_t;
+  typedef logic [OrigWidth-1:0] orig_count_t;
   typedef logic [2:0] beat_index_t;
+  typedef logic [3:0] word_count_t;
+
+  // ===========================================================================
+  // Beat origin
+  // ===========================================================================
+
+  function automatic logic [9:0] origin_of(dy_level_t level, logic rmd, logic [1:0] strip,
+                                           beat_index_t index);
+    logic [4:0] x;
+    logic [4:0] y;
+    x = '0;
+    y = '0;
+    case (level)
+      Level4: begin
+        x = '0;
+        y = '0;
+      end
+      Level8: begin
+        y = {2'd0, index[0], 2'd0};
+      end
+      Level16: begin
+        if (rmd) begin
+          x = {1'b0, index[1], 3'd0};
+          y = {1'b0, index[2], index[0], 2'd0};
+        end else begin
+          y = {1'b0, index, 1'b0};
+        end
+      end
+      default: begin
+        if (rmd) begin
+          x = {index[2:1], 3'd0};
+          y = {strip, index[0], 2'd0};
+        end else begin
+          y = {strip, index};
+        end
+      end
+    endcase
+    return {x, y};
+  endfunction
 
   // ===========================================================================
   // Current pass
@@ -38,52 +81,20 @@ module dy_pred_issue
   logic        current_valid_q;
   info_t       current_q;
   beat_index_t current_index_q;
-  logic        beat_valid;
+  logic        start;
   info_t       beat_info;
   beat_index_t beat_index;
+  logic        start_push;
   logic        credit_ok;
   credit_t     credit_q;
   credit_t     credit_drained;
 
-  assign beat_valid = current_valid_q || ctx_valid_i;
   assign beat_info  = current_valid_q ? current_q : ctx_info_i;
   assign beat_index = current_valid_q ? current_index_q : '0;
 
-  // ===========================================================================
-  // Beat origin
-  // ===========================================================================
-
-  always_comb begin
-    logic [1:0] strip;
-    strip    = beat_info.pass.strip;
-    origin_x_o = '0;
-    origin_y_o = '0;
-    case (beat_info.pass.level)
-      Level4: begin
-        origin_x_o = '0;
-        origin_y_o = '0;
-      end
-      Level8: begin
-        origin_y_o = {2'd0, beat_index[0], 2'd0};
-      end
-      Level16: begin
-        if (beat_info.rmd) begin
-          origin_x_o = {1'b0, beat_index[1], 3'd0};
-          origin_y_o = {1'b0, beat_index[2], beat_index[0], 2'd0};
-        end else begin
-          origin_y_o = {1'b0, beat_index, 1'b0};
-        end
-      end
-      default: begin
-        if (beat_info.rmd) begin
-          origin_x_o = {beat_index[2:1], 3'd0};
-          origin_y_o = {strip, beat_index[0], 2'd0};
-        end else begin
-          origin_y_o = {strip, beat_index};
-        end
-      end
-    endcase
-  end
+  assign {origin_x_o, origin_y_o} = origin_of(
+      beat_info.pass.level, beat_info.rmd, beat_info.pass.strip, beat_index
+  );
 
   // ===========================================================================
   // Beat fields
@@ -105,34 +116,74 @@ module dy_pred_issue
   end
 
   // ===========================================================================
+  // Original prefetch
+  // ===========================================================================
+
+  // The originals of the next pass are read while the current one issues, so
+  // a pass starts only once every word it needs is requested and no MD store
+  // stall can fall inside it. Words wait in the predictor's original buffer,
+  // whose occupancy is counted here.
+  word_count_t head_words;
+  word_count_t fetched_q;
+  orig_count_t held_q;
+  logic        md_take;
+  logic        fetched_all;
+
+  assign head_words = ctx_info_i.rmd ? word_count_t'(ctx_info_i.last_beat) + 4'd1 : '0;
+  assign md_req_valid_o = ctx_valid_i && (fetched_q < head_words)
+                       && (32'(held_q) < OrigDepth);
+  assign md_take = md_req_valid_o && md_req_ready_i;
+  assign fetched_all = (fetched_q + word_count_t'(md_take)) == head_words;
+
+  // Word k of an RMD pass is the 8x4 block of beat k
+  always_comb begin
+    beat_index_t k;
+    logic [1:0]  dx;
+    logic [2:0]  dy;
+    k = beat_index_t'(fetched_q);
+    case (ctx_info_i.pass.level)
+      Level4:  {dx, dy} = '0;
+      Level8:  {dx, dy} = {2'd0, 2'd0, k[0]};
+      Level16: {dx, dy} = {1'b0, k[1], 1'b0, k[2], k[0]};
+      default: {dx, dy} = {k[2:1], ctx_info_i.pass.strip, k[0]};
+    endcase
+    md_req_o.tile  = ctx_info_i.pass.tile;
+    md_req_o.plane = PlaneY;
+    md_req_o.blk_x = ctx_info_i.pass.x4[3:1] + dx;
+    md_req_o.blk_y = ctx_info_i.pass.y4 + 4'(dy);
+  end
+
+  // ===========================================================================
   // Credits and issue
   // ===========================================================================
 
   // The output FIFO drains one write per cycle and has no back pressure.
   // credit_q predicts its occupancy, counted in writes, when the beat issued
-  // now reaches it, so a beat issues only if that write still fits. A 4x4
-  // pass writes both list entries in one beat.
+  // now reaches it. A pass writes at most one beat per cycle, so a pass whose
+  // first write fits has room for all of them and never stalls.
   assign credit_drained = credit_q - credit_t'(credit_q != '0);
-  assign credit_ok      = (32'(credit_drained) + 32'(beat_o.push)) <= OutDepth - 1;
+  assign start_push     = !ctx_info_i.rmd || (ctx_info_i.pass.level <= Level8);
+  assign credit_ok      = (32'(credit_drained) + 32'(start_push)) <= OutDepth - 1;
 
-  assign md_req_valid_o = beat_valid && credit_ok && beat_info.rmd;
-  assign issue_o        = beat_valid && credit_ok && (!beat_info.rmd || md_req_ready_i);
-  assign ctx_pop_o      = issue_o && !current_valid_q;
-
-  always_comb begin
-    md_req_o.tile  = beat_info.pass.tile;
-    md_req_o.plane = PlaneY;
-    md_req_o.blk_x = beat_info.pass.x4[3:1] + origin_x_o[4:3];
-    md_req_o.blk_y = beat_info.pass.y4 + 4'(origin_y_o[4:2]);
-  end
+  assign start     = !current_valid_q && ctx_valid_i && credit_ok && fetched_all;
+  assign issue_o   = current_valid_q || start;
+  assign ctx_pop_o = start;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       current_valid_q <= 1'b0;
       current_index_q <= '0;
       credit_q        <= '0;
+      fetched_q       <= '0;
+      held_q          <= '0;
     end else begin
       credit_q <= credit_drained + credit_t'(issue_o && beat_o.push);
+      held_q   <= held_q + orig_count_t'(md_take) - orig_count_t'(md_use_i);
+      if (ctx_pop_o) begin
+        fetched_q <= '0;
+      end else if (md_take) begin
+        fetched_q <= fetched_q + 4'd1;
+      end
       if (issue_o) begin
         if (beat_o.last) begin
           current_valid_q <= 1'b0;
@@ -150,7 +201,6 @@ module dy_pred_issue
     end
   end
 
-
   // ===========================================================================
   // Assertions
   // ===========================================================================
@@ -163,6 +213,16 @@ module dy_pred_issue
     32'(credit_q) <= OutDepth - 1);
   a_pop_valid : assert property (@(posedge clk_i) disable iff (!rst_ni)
     ctx_pop_o |-> ctx_valid_i);
+  a_held_bound : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    32'(held_q) <= OrigDepth);
+  a_use_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    md_use_i |-> held_q != '0);
+
+  // A pass of N beats issues them in N consecutive cycles, each with room
+  a_pass_no_stall : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    issue_o && !beat_o.last |=> issue_o && current_valid_q);
+  a_pass_write_room : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    issue_o && current_valid_q |-> (32'(credit_drained) + 32'(beat_o.push)) <= OutDepth - 1);
 `endif
   // verilog_format: on
 

@@ -20,7 +20,7 @@ module dy_pred_short
     input logic                          block_add_rate_i,
     input logic                          block_last_i,
     input dy_mode_t [1:0]                block_mode_i,
-    input logic     [1:0][RateWidth-1:0] block_rate_i,
+    input logic          [RateWidth-1:0] block_rate_i,
     input dy_mode_t [2:0]                block_mpm_i,
     input logic     [2:0]                block_num_i,
     input dy_satd_t [1:0]                satd_i,
@@ -37,9 +37,16 @@ module dy_pred_short
   typedef struct packed {
     dy_pass_t       pass;
     logic           rmd;
+    logic           quad;
     dy_mode_t [2:0] mpm;
     logic [2:0]     num;
   } retire_t;
+
+  typedef struct packed {
+    dy_satd_t     cost;
+    dy_cand_idx_t idx;
+    dy_mode_t     mode;
+  } entry_t;
 
   // ===========================================================================
   // Candidate accumulators
@@ -57,11 +64,14 @@ module dy_pred_short
   logic                                                 acc_restart;
   logic                                                 pu_restart;
   dy_satd_t                                             acc_base;
-  dy_satd_t  [         1:0]                             acc_value;
+  dy_satd_t                                             acc_value;
 
-  assign retire_rmd = retire_valid_q && retire_q.rmd && retire_q.pass.last;
+  logic                                                 acc_we;
+
+  assign retire_rmd = retire_valid_q && retire_q.rmd && !retire_q.quad && retire_q.pass.last;
   assign acc_tile = block_pass_i.tile;
   assign acc_level = block_pass_i.level;
+  assign acc_we = block_valid_i && block_accumulate_i && !block_quad_i;
 
   // The first block of a candidate carries its rate and restarts its sum, and
   // the first block of entry 0 restarts the PU. Sums are not cleared at
@@ -71,33 +81,87 @@ module dy_pred_short
 
   always_comb begin
     acc_base = acc_restart ? '0 : acc_q[acc_tile][acc_level][block_pass_i.cand];
-    acc_value[0] = acc_base + satd_i[0] + (block_add_rate_i ? SatdWidth'(block_rate_i[0]) : '0);
-    acc_value[1] = satd_i[1] + SatdWidth'(block_rate_i[1]);
+    acc_value = acc_base + satd_i[0] + (block_add_rate_i ? SatdWidth'(block_rate_i) : '0);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       acc_q     <= '0;
       written_q <= '0;
-    end else if (block_valid_i && block_accumulate_i) begin
+    end else if (acc_we) begin
       if (pu_restart) begin
         written_q[acc_tile][acc_level] <= '0;
       end
-      acc_q[acc_tile][acc_level][block_pass_i.cand]     <= acc_value[0];
+      acc_q[acc_tile][acc_level][block_pass_i.cand]     <= acc_value;
       written_q[acc_tile][acc_level][block_pass_i.cand] <= 1'b1;
-      if (block_quad_i && block_second_i) begin
-        acc_q[acc_tile][acc_level][block_pass_i.cand+3'd1]     <= acc_value[1];
-        written_q[acc_tile][acc_level][block_pass_i.cand+3'd1] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (acc_we) begin
+      acc_mode_q[acc_tile][acc_level][block_pass_i.cand] <= block_mode_i[0];
+    end
+  end
+
+  // ===========================================================================
+  // 4x4 shortlist
+  // ===========================================================================
+
+  // A 4x4 block arrives with both costs complete, so its entries are merged
+  // at once into the tile's running shortlist, which a later entry displaces
+  // only with a strictly lower cost. The last pass sends the shortlist from
+  // this stage and skips the retire stage.
+  localparam int unsigned NumItems = NumRdoCand + 2;
+
+  entry_t [NumTiles-1:0][NumRdoCand-1:0] best_q;
+  entry_t [ NumItems-1:0]                item;
+  logic   [ NumItems-1:0]                item_valid;
+  logic   [ NumItems-1:0][2:0]           item_rank;
+  entry_t [NumRdoCand-1:0]               best_d;
+  logic                                  quad_we;
+  logic                                  quad_done;
+
+  assign quad_we   = block_valid_i && block_accumulate_i && block_quad_i;
+  assign quad_done = quad_we && block_pass_i.last;
+
+  always_comb begin
+    for (int r = 0; r < NumRdoCand; r++) begin
+      item[r]       = best_q[acc_tile][r];
+      item_valid[r] = !pu_restart && (32'(block_pass_i.cand) > r);
+    end
+    item[NumRdoCand].cost       = satd_i[0];
+    item[NumRdoCand].idx        = block_pass_i.cand;
+    item[NumRdoCand].mode       = block_mode_i[0];
+    item_valid[NumRdoCand]      = 1'b1;
+    item[NumRdoCand+1].cost     = satd_i[1];
+    item[NumRdoCand+1].idx      = block_pass_i.cand + 3'd1;
+    item[NumRdoCand+1].mode     = block_mode_i[1];
+    item_valid[NumRdoCand+1]    = block_second_i;
+
+    // Items are in list order, so a tie keeps the earlier one ahead
+    for (int i = 0; i < NumItems; i++) begin
+      item_rank[i] = '0;
+      for (int j = 0; j < NumItems; j++) begin
+        if (j != i && item_valid[j]
+            && (item[j].cost < item[i].cost || (item[j].cost == item[i].cost && j < i))) begin
+          item_rank[i] = item_rank[i] + 3'd1;
+        end
+      end
+    end
+
+    best_d = '0;
+    for (int r = 0; r < NumRdoCand; r++) begin
+      for (int i = 0; i < NumItems; i++) begin
+        if (item_valid[i] && item_rank[i] == 3'(r)) begin
+          best_d[r] = item[i];
+        end
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (block_valid_i && block_accumulate_i) begin
-      acc_mode_q[acc_tile][acc_level][block_pass_i.cand] <= block_mode_i[0];
-      if (block_quad_i && block_second_i) begin
-        acc_mode_q[acc_tile][acc_level][block_pass_i.cand+3'd1] <= block_mode_i[1];
-      end
+    if (quad_we) begin
+      best_q[acc_tile] <= best_d;
     end
   end
 
@@ -117,6 +181,7 @@ module dy_pred_short
     if (block_valid_i && block_last_i) begin
       retire_q.pass <= block_pass_i;
       retire_q.rmd  <= block_rmd_i;
+      retire_q.quad <= block_quad_i;
       retire_q.mpm  <= block_mpm_i;
       retire_q.num  <= block_num_i;
     end
@@ -126,6 +191,9 @@ module dy_pred_short
   dy_mode_t    [MaxCand-1:0]      cost_mode;
   logic        [MaxCand-1:0][2:0] rank;
   dy_rmd_rsp_t                    rmd_d;
+  dy_rmd_rsp_t                    quad_rmd;
+  logic                           rank_held_q;
+  dy_rmd_rsp_t                    rank_rmd_q;
 
   assign cost      = acc_q[retire_q.pass.tile][retire_q.pass.level];
   assign cost_mode = acc_mode_q[retire_q.pass.tile][retire_q.pass.level];
@@ -160,19 +228,46 @@ module dy_pred_short
     end
   end
 
+  always_comb begin
+    quad_rmd            = '0;
+    quad_rmd.tile       = block_pass_i.tile;
+    quad_rmd.level      = block_pass_i.level;
+    quad_rmd.x4         = block_pass_i.x4;
+    quad_rmd.y4         = block_pass_i.y4;
+    quad_rmd.epoch      = block_pass_i.epoch;
+    quad_rmd.mpm        = block_mpm_i;
+    for (int r = 0; r < NumRdoCand; r++) begin
+      quad_rmd.short_idx[r]  = best_d[r].idx;
+      quad_rmd.short_mode[r] = best_d[r].mode;
+    end
+  end
+
+  // A 4x4 shortlist takes the output first. A larger PU's shortlist that
+  // meets one waits in a register, at most four cycles because each tile has
+  // one 4x4 PU in RMD, and the next larger shortlist comes six beats later at
+  // the earliest.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rmd_valid_o       <= 1'b0;
       pass_done_valid_o <= 1'b0;
+      rank_held_q       <= 1'b0;
     end else begin
-      rmd_valid_o       <= retire_rmd;
+      rmd_valid_o       <= quad_done || retire_rmd || rank_held_q;
       pass_done_valid_o <= retire_valid_q;
+      rank_held_q       <= (retire_rmd || rank_held_q) && quad_done;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (retire_rmd) begin
+    if (quad_done) begin
+      rmd_o <= quad_rmd;
+    end else if (rank_held_q) begin
+      rmd_o <= rank_rmd_q;
+    end else if (retire_rmd) begin
       rmd_o <= rmd_d;
+    end
+    if (retire_rmd && quad_done) begin
+      rank_rmd_q <= rmd_d;
     end
     if (retire_valid_q) begin
       pass_done_o <= retire_q.pass;
@@ -190,16 +285,19 @@ module dy_pred_short
 
   a_acc_slot : assert property (@(posedge clk_i) disable iff (!rst_ni)
     block_valid_i && block_accumulate_i |-> block_pass_i.cand < block_num_i);
+  a_rank_held_once : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rank_held_q |-> !retire_rmd);
   a_shortlist_complete : assert property (@(posedge clk_i) disable iff (!rst_ni)
     retire_rmd |-> written_q[retire_q.pass.tile][retire_q.pass.level] == all_written);
   a_quad_restarts : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    block_valid_i && block_accumulate_i && block_quad_i |-> acc_restart);
+    quad_we |-> acc_restart && block_pass_i.level == Level4);
   a_sum_continues : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    block_valid_i && block_accumulate_i && !acc_restart
-    |-> written_q[acc_tile][acc_level][block_pass_i.cand]);
+    acc_we && !acc_restart |-> written_q[acc_tile][acc_level][block_pass_i.cand]);
   a_pu_in_order : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    block_valid_i && block_accumulate_i && acc_restart && !pu_restart
-    |-> written_q[acc_tile][acc_level][0]);
+    acc_we && acc_restart && !pu_restart |-> written_q[acc_tile][acc_level][0]);
+  a_quad_shortlist_full : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    quad_done |-> 32'(block_pass_i.cand) + (block_second_i ? 2 : 1) == 32'(block_num_i)
+                  && 32'(block_num_i) >= NumRdoCand);
 `endif
 // verilog_format: on
 

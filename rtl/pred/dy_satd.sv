@@ -14,6 +14,7 @@ module dy_satd
     input logic                                      valid_i,
     input logic                                      quad_i,
     input logic                                      bottom_i,
+    input dy_satd_t [1:0]                            bias_i,
     input tag_t                                      tag_i,
     input logic [PredSamples-1:0][ResidualWidth-1:0] residual_i,
 
@@ -38,7 +39,6 @@ module dy_satd
   typedef logic signed [CoefWidth8-1:0] coef_t;
   typedef logic [GroupWidth-1:0] group_t;
 
-  localparam dy_satd_t RoundQuad = dy_satd_t'(1);
   localparam dy_satd_t RoundEight = dy_satd_t'(2);
 
   // ===========================================================================
@@ -48,6 +48,7 @@ module dy_satd
   logic [2:0] valid_q;
   logic [2:0] quad_q;
   logic       bottom_q;
+  dy_satd_t [2:0][1:0] bias_q;
   tag_t [2:0] tag_q;
   logic       out_valid_q;
   tag_t       out_tag_q;
@@ -64,6 +65,7 @@ module dy_satd
 
   always_ff @(posedge clk_i) begin
     quad_q    <= {quad_q[1:0], quad_i};
+    bias_q    <= {bias_q[1:0], bias_i};
     bottom_q  <= bottom_i;
     tag_q     <= {tag_q[1:0], tag_i};
     out_tag_q <= tag_q[2];
@@ -222,10 +224,12 @@ module dy_satd
   dy_satd_t [1:0] satd_d;
   dy_satd_t [1:0] satd_q;
 
+  // A 4x4 block takes its rounding and any cost term from the bias, which is
+  // added before the halving (2·rate + 1 adds rate after rounding).
   always_comb begin
     if (quad_q[2]) begin
-      satd_d[0] = (SatdWidth'(group_q[0]) + RoundQuad) >> 1;
-      satd_d[1] = (SatdWidth'(group_q[1]) + RoundQuad) >> 1;
+      satd_d[0] = (SatdWidth'(group_q[0]) + bias_q[2][0]) >> 1;
+      satd_d[1] = (SatdWidth'(group_q[1]) + bias_q[2][1]) >> 1;
     end else begin
       satd_d[0] = (SatdWidth'(group_q[0]) + SatdWidth'(group_q[1])
                  + SatdWidth'(group_q[2]) + SatdWidth'(group_q[3]) + RoundEight) >> 2;
