@@ -130,6 +130,15 @@ The neighbor manager relies on the following order from the quadtree.
   CTU's last region can overlap luma of the next CTU.
 * A commit and an open of one tile in the same cycle apply the commit first.
 
+An open is captured in three stages (gather, substitution, filters and slot
+write). ``open_done`` is pulsed in the second stage, one cycle before the
+slots are written, and a reference read of a slot in its write cycle is
+answered with the new set. A pass started on ``open_done`` therefore reads a
+complete set, provided the scheduler registers ``open_done`` before it
+offers the pass, and the assertion ``a_ref_after_done`` checks that no slot
+is read in the ``open_done`` cycle. The next open of the tile may arrive in
+the cycle after ``open_done``.
+
 2.4 Pruner channels
 -------------------
 
@@ -311,18 +320,21 @@ Candidate store    ``dy_ram_1r1w``   one array per block size, per tile two
 6 Predictor Pipeline
 ====================
 
-The predictor takes one pass at a time from a three-entry context FIFO. The
-context of a pass holds its projected main reference (98 samples, indices
-−32 to 65), the short reference of the second 4×4 candidate, the decoded
-modes, the DC partial sums and the mode-bit weights. It is built in the cycle
-after the reference set arrives. A pass then issues one beat of up to 32
-samples per cycle through the stages of the following table.
+The predictor takes one pass at a time. The scheduler's pass reads its
+reference set in the accept cycle, and the context is built from it in the
+next cycle. The context of a pass holds its projected main reference (98
+samples, indices −32 to 65), the short reference of the second 4×4
+candidate, the decoded modes, the DC partial sums and the mode-bit weights. A
+context waits in a three-entry FIFO only while an earlier pass holds the
+issue stage, otherwise it starts in its build cycle. A pass then issues one
+beat of up to 32 samples per cycle through the stages of the following
+table.
 
 ========  =================================  ======================================
 Stage     Module                             Work
 ========  =================================  ======================================
 issue     ``dy_pred_issue``                  beat order, origin, output credit,
-                                             MD request
+                                             original prefetch
 index     ``dy_pred_lane``                   per-lane reference index, offsets
                                              into the group windows, weights
 tap       ``dy_pred_array``, ``dy_pred``     group window shifters, per-lane tap
@@ -343,16 +355,53 @@ window samples it can reach. The offsets are computed in the index stage from
 the lane's own index and that of the group's first lane, and assertions check
 that every offset stays within its reach.
 
-The residual stage pushes one write beat per pass beat into a six-entry
-output FIFO, which drains one beat per cycle, and the issue stage holds a beat
-back until its write fits. A 4×4 RMD pass is a single beat that predicts list
-entries cand and cand + 1. Its write carries entry cand in samples 0 to 15
-and, with the pair flag set, entry cand + 1 in samples 16 to 31. Without a
-second entry the flag is clear and samples 16 to 31 are zero.
+A pass starts only when its consumers hold room for all of its beats, and
+its beats then issue on consecutive cycles, so a pass of N beats takes
+exactly N cycles (assertion ``a_pass_no_stall``). The following table lists
+the start conditions.
 
-The MD store answers in the tap stage, and the originals are delayed to the
-residual stage. The predictor-busy output is high in the index stage of every
-beat, which is the cycle after the beat issues.
+=====================  ==========================================================
+Consumer               Condition at the first beat
+=====================  ==========================================================
+Output FIFO            the first write fits in the six-entry FIFO, which drains
+                       one write per cycle, so every later write of the pass fits
+MD store               every original word of the pass has been requested
+Original buffer        room for the words requested, 12 words
+=====================  ==========================================================
+
+Original words are requested for the pass at the head of the context FIFO
+while the current pass issues, one word per cycle as the MD store accepts
+them, so an MD store stall delays the start of a pass and never a beat
+inside it. The words wait in a 12-word buffer in beat order and are taken in
+the tap stage. A word that arrives in its own tap stage passes the empty
+buffer. A 4×4 pass needs one word, an 8×8 RMD pass two and a 16×16 or 32×32
+RMD pass eight.
+
+The residual stage pushes one write beat per pass beat into the output FIFO.
+A 4×4 RMD pass is a single beat that predicts list entries cand and cand + 1.
+Its write carries entry cand in samples 0 to 15 and, with the pair flag set,
+entry cand + 1 in samples 16 to 31. Without a second entry the flag is clear
+and samples 16 to 31 are zero.
+
+The SATD takes four stages. A 4×4 block leaves it with its rate already
+added (the final halving adds 2·rate + 1), and the shortlist merges the two
+entries of each 4×4 pass at once into a running shortlist of the tile, so
+the last pass of a 4×4 PU sends the shortlist one cycle after its SATD.
+Larger PUs accumulate their costs per candidate and rank them in a retire
+stage after the last block. When a larger PU's shortlist meets a 4×4 one,
+the 4×4 shortlist goes first and the other waits in a register. The
+following table gives the cycles from the issue of a pass's last beat.
+
+=================================  ======  ==============
+Output                             4×4     8×8 and larger
+=================================  ======  ==============
+Shortlist (``rmd_valid_o``)        10      11
+``pass_done_valid_o``              11      11
+Last prediction write, latest      10      10
+=================================  ======  ==============
+
+The predictor-busy output is high in the index stage of every beat, which is
+the cycle after the beat issues.
 
 7 Mode Pruner
 =============

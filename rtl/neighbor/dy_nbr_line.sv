@@ -255,10 +255,12 @@ module dy_nbr_line
   // A parent that wins later writes again over its children.
   always_comb begin
     int unsigned   groups;
+    logic [2:0]    size_mask;
     logic          luma;
     logic          at_bottom;
     dy_ctu_coord_t ctu_x;
     groups = groups_of(commit_i.level);
+    size_mask = 3'(groups - 1);
     luma = (commit_i.plane == PlaneY);
     at_bottom = luma ? (32'(commit_i.y4) + groups == LumaGroups)
                      : (32'(commit_i.y4) + groups == ChromaGroups);
@@ -270,10 +272,10 @@ module dy_nbr_line
     endcase
     for (int b = 0; b < LineRamBanks; b++) begin
       line_ram_we[b] = commit_fire_i && at_bottom
-                    && ((b >> commit_i.level) == (int'(commit_i.x4[2:0]) >> commit_i.level));
+                    && (((3'(b) ^ commit_i.x4[2:0]) & ~size_mask) == '0);
       for (int i = 0; i < LineRamWordSize; i++) begin
         line_ram_wdata[b][SampleWidth*i+:SampleWidth] =
-            commit_i.bottom[LineRamWordSize*(b & (int'(groups) - 1))+i];
+            commit_i.bottom[{3'(b) & size_mask, 2'(i)}];
       end
     end
   end

@@ -30,7 +30,6 @@ module dy_nbr_refs
     input  dy_prune_rsp_t prune_rsp_i,
 
     output logic [NumTiles-1:0] open_done_o,
-    output logic [NumTiles-1:0] capture_busy_o,
 
     output logic [NumTiles-1:0][NumLevels-1:0][2:0] cand_num_o,
 
@@ -91,7 +90,7 @@ module dy_nbr_refs
   logic          [    NumTiles-1:0][NumRefSlots-1:0] slot_we;
   dy_cand_list_t [    NumTiles-1:0][  NumLevels-1:0] slot_cand_q;
   dy_ref_set_t   [    NumTiles-1:0][NumRefSlots-1:0] slot_set;
-  logic          [    NumTiles-1:0]                  done_q;
+  dy_ref_set_t   [ NumRefSlots-1:0]                  fresh_set;
   dy_ref_set_t                                       ref_q;
 
   // ===========================================================================
@@ -327,7 +326,7 @@ module dy_nbr_refs
       assign slot_set[t][l].raw      = raw;
       assign slot_set[t][l].filtered = filtered;
       assign slot_set[t][l].cand     = slot_cand_q[t][l];
-      assign cand_num_o[t][l]        = slot_cand_q[t][l].num;
+      assign cand_num_o[t][l]        = slot_we[t][l] ? level_cand[l].num : slot_cand_q[t][l].num;
     end
 
     for (genvar p = 0; p < 2; p++) begin : g_chroma
@@ -350,31 +349,65 @@ module dy_nbr_refs
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      done_q <= '0;
-    end else begin
-      for (int t = 0; t < NumTiles; t++) begin
-        done_q[t] <= reference_valid_q && (reference_tile_q == dy_tile_t'(t));
-      end
-    end
-  end
-
-  assign open_done_o = done_q;
-
-  // A tile is busy from its open until the slots are written
-  for (genvar t = 0; t < NumTiles; t++) begin : g_busy
-    assign capture_busy_o[t] = (capture_valid_q && (capture_tile_q == dy_tile_t'(t)))
-                          || (reference_valid_q && (reference_tile_q == dy_tile_t'(t)));
+  // Done leaves one cycle ahead of the slot write. A pass started on it
+  // reads its slot in the write cycle at the earliest, which the read port
+  // forwards.
+  for (genvar t = 0; t < NumTiles; t++) begin : g_done
+    assign open_done_o[t] = capture_valid_q && (capture_tile_q == dy_tile_t'(t));
   end
 
   // ===========================================================================
   // Reference read port
   // ===========================================================================
 
+  // Sets as they are written, entries past 2N zero as in the slots
+  function automatic dy_ref_line_t line_of(dy_sample_t [LumaSpan-1:0] left, dy_sample_t corner,
+                                           dy_sample_t [LumaSpan-1:0] top, int unsigned span);
+    dy_ref_line_t line;
+    line        = '0;
+    line.corner = corner;
+    for (int i = 0; i < LumaSpan; i++) begin
+      if (i < span) begin
+        line.left[i] = left[i];
+        line.top[i]  = top[i];
+      end
+    end
+    return line;
+  endfunction
+
+  for (genvar l = 0; l < NumLevels; l++) begin : g_fresh
+    localparam int unsigned Span = 8 << l;
+
+    assign fresh_set[l].raw = line_of(
+        reference_left_q[l], reference_corner_q[l], reference_top_q[l], Span
+    );
+    assign fresh_set[l].cand = level_cand[l];
+    if (l == 0) begin : g_unfiltered
+      assign fresh_set[l].filtered = fresh_set[l].raw;
+    end else begin : g_filtered
+      assign fresh_set[l].filtered = line_of(
+          smoothed_left[l], smoothed_corner[l], smoothed_top[l], Span
+      );
+    end
+  end
+
+  for (genvar p = 0; p < 2; p++) begin : g_fresh_c
+    assign fresh_set[SlotCb+p].raw = line_of(
+        reference_left_q[Level16+p], reference_corner_q[Level16+p], reference_top_q[Level16+p],
+        ChromaSpan
+    );
+    assign fresh_set[SlotCb+p].filtered = fresh_set[SlotCb+p].raw;
+    assign fresh_set[SlotCb+p].cand = '0;
+  end
+
+  // A read of a slot in its write cycle takes the new set
   always_ff @(posedge clk_i) begin
     if (ref_req_valid_i) begin
-      ref_q <= slot_set[ref_req_i.tile][ref_req_i.slot];
+      if (slot_we[ref_req_i.tile][ref_req_i.slot]) begin
+        ref_q <= fresh_set[ref_req_i.slot];
+      end else begin
+        ref_q <= slot_set[ref_req_i.tile][ref_req_i.slot];
+      end
     end
   end
 
@@ -391,6 +424,15 @@ module dy_nbr_refs
   default disable iff (!rst_ni);
 
   a_ref_slot : assert property (ref_req_valid_i |-> ref_req_i.slot < 3'(NumRefSlots));
+
+  // No slot is read in its open_done cycle, one cycle before it is written
+  logic read_early;
+
+  assign read_early = ref_req_valid_i && capture_valid_q && (ref_req_i.tile == capture_tile_q)
+                   && (capture_chroma_q ? (ref_req_i.slot >= 3'(SlotCb))
+                                        : (ref_req_i.slot <= 3'(capture_level_q)));
+
+  a_ref_after_done : assert property (!read_early);
 
   // The substitution relies on availability being a prefix on each side
   a_left_prefix : assert property (capture_valid_q

@@ -13,7 +13,8 @@ module dy_nbr_tile
     localparam int unsigned ChromaSpan   = CtuSize / 2,
     localparam int unsigned ChromaAbove  = ChromaSpan + RegionSize / 2,
     localparam int unsigned ChromaGroups = ChromaSpan / 4,
-    localparam int unsigned ChromaDiags  = 2 * ChromaGroups - 1
+    localparam int unsigned ChromaDiags  = 2 * ChromaGroups - 1,
+    localparam int unsigned DiagShift    = LumaGroups - ChromaGroups
 ) (
     input logic clk_i,
 
@@ -61,14 +62,36 @@ module dy_nbr_tile
 
   logic                                          commit_luma;
   logic        [           1:0]                  commit_chroma;
-  int unsigned                                   block_groups;
-  int                                            diag_base;
+  dy_pos_t                                       size_mask;
+  logic        [  LumaDiags-1:0]                 diag_hit;
+  logic        [  LumaDiags-1:0][           2:0] diag_cell;
+  logic        [  LumaDiags-1:0]                 diag_right;
 
   assign commit_luma      = commit_we_i && (commit_i.plane == PlaneY);
   assign commit_chroma[0] = commit_we_i && (commit_i.plane == PlaneCb);
   assign commit_chroma[1] = commit_we_i && (commit_i.plane == PlaneCr);
-  assign block_groups     = 1 << commit_i.level;
-  assign diag_base        = int'(commit_i.x4) - int'(commit_i.y4);
+  assign size_mask        = dy_pos_t'((4'd1 << commit_i.level) - 4'd1);
+
+  // Group g of a line inside the block takes cell g & size_mask of its edge
+  function automatic logic [2:0] cell_of(dy_pos_t g, dy_pos_t mask);
+    return 3'(g & mask);
+  endfunction
+
+  // Corner entry e holds diagonal e - (LumaGroups - 1). Relative to the
+  // block's own diagonal x4 - y4, a distance d of 0 to size - 1 is the right
+  // column's cell size - 1 - d, and -1 down to 1 - size the bottom row's cell
+  // size - 1 + d. Chroma uses the entries of its smaller span.
+  always_comb begin
+    for (int e = 0; e < LumaDiags; e++) begin
+      logic signed [5:0] distance;
+      logic signed [5:0] last;
+      distance      = 6'(e - (LumaGroups - 1)) - 6'(commit_i.x4) + 6'(commit_i.y4);
+      last          = 6'(size_mask);
+      diag_right[e] = (distance >= 0) && (distance <= last);
+      diag_hit[e]   = diag_right[e] || ((distance < 0) && (distance >= -last));
+      diag_cell[e]  = diag_right[e] ? 3'(last - distance) : 3'(last + distance);
+    end
+  end
 
   // ===========================================================================
   // Luma edges, modes and corners
@@ -84,28 +107,21 @@ module dy_nbr_tile
         if ((g >> commit_i.level) == (int'(commit_i.x4) >> commit_i.level)) begin
           mode_line_q[g] <= commit_i.mode;
           for (int i = 0; i < 4; i++) begin
-            line_y_q[4*g+i] <= commit_i.bottom[4*(g&(block_groups-1))+i];
+            line_y_q[4*g+i] <= commit_i.bottom[{cell_of(dy_pos_t'(g), size_mask), 2'(i)}];
           end
         end
         if ((g >> commit_i.level) == (int'(commit_i.y4) >> commit_i.level)) begin
           mode_col_q[g] <= commit_i.mode;
           for (int i = 0; i < 4; i++) begin
-            col_y_q[4*g+i] <= commit_i.right[4*(g&(block_groups-1))+i];
+            col_y_q[4*g+i] <= commit_i.right[{cell_of(dy_pos_t'(g), size_mask), 2'(i)}];
           end
         end
       end
 
       for (int e = 0; e < LumaDiags; e++) begin
-        int diag;
-        int bottom_cell;
-        int right_cell;
-        diag        = e - (LumaGroups - 1);
-        bottom_cell = diag - diag_base + int'(block_groups) - 1;
-        right_cell  = diag_base + int'(block_groups) - 1 - diag;
-        if (right_cell >= 0 && right_cell < int'(block_groups)) begin
-          diag_y_q[e] <= commit_i.right[4*right_cell+3];
-        end else if (bottom_cell >= 0 && bottom_cell < int'(block_groups)) begin
-          diag_y_q[e] <= commit_i.bottom[4*bottom_cell+3];
+        if (diag_hit[e]) begin
+          diag_y_q[e] <= diag_right[e] ? commit_i.right[{diag_cell[e], 2'd3}]
+                                       : commit_i.bottom[{diag_cell[e], 2'd3}];
         end
       end
     end
@@ -141,27 +157,21 @@ module dy_nbr_tile
         for (int g = 0; g < ChromaGroups; g++) begin
           if ((g >> commit_i.level) == (int'(commit_i.x4) >> commit_i.level)) begin
             for (int i = 0; i < 4; i++) begin
-              line_c_q[p][4*g+i] <= commit_i.bottom[4*(g&(block_groups-1))+i];
+              line_c_q[p][4*g+i] <= commit_i.bottom[{cell_of(dy_pos_t'(g), size_mask), 2'(i)}];
             end
           end
           if ((g >> commit_i.level) == (int'(commit_i.y4) >> commit_i.level)) begin
             for (int i = 0; i < 4; i++) begin
-              col_c_q[p][4*g+i] <= commit_i.right[4*(g&(block_groups-1))+i];
+              col_c_q[p][4*g+i] <= commit_i.right[{cell_of(dy_pos_t'(g), size_mask), 2'(i)}];
             end
           end
         end
 
+        // Chroma entry e is luma entry e + LumaGroups - ChromaGroups
         for (int e = 0; e < ChromaDiags; e++) begin
-          int diag;
-          int bottom_cell;
-          int right_cell;
-          diag        = e - (ChromaGroups - 1);
-          bottom_cell = diag - diag_base + int'(block_groups) - 1;
-          right_cell  = diag_base + int'(block_groups) - 1 - diag;
-          if (right_cell >= 0 && right_cell < int'(block_groups)) begin
-            diag_c_q[p][e] <= commit_i.right[4*right_cell+3];
-          end else if (bottom_cell >= 0 && bottom_cell < int'(block_groups)) begin
-            diag_c_q[p][e] <= commit_i.bottom[4*bottom_cell+3];
+          if (diag_hit[e+DiagShift]) begin
+            diag_c_q[p][e] <= diag_right[e+DiagShift] ? commit_i.right[{diag_cell[e+DiagShift], 2'd3}]
+                                                  : commit_i.bottom[{diag_cell[e+DiagShift], 2'd3}];
           end
         end
       end

@@ -66,7 +66,6 @@ module dy_neighbor
   logic                                                             open_fire;
   logic                                                             switch_start;
   logic                                                             commit_fire;
-  logic          [   NumTiles-1:0]                                  capture_busy;
 
   // CTU frames and above-row load
   logic                                                             line_idle;
@@ -262,7 +261,6 @@ module dy_neighbor
       .prune_rd_o     (prune_rd_o),
       .prune_rsp_i    (prune_rsp_i),
       .open_done_o    (open_done_o),
-      .capture_busy_o (capture_busy),
       .cand_num_o     (cand_num_o),
       .ref_req_valid_i(ref_req_valid_i),
       .ref_req_i      (ref_req_i),
@@ -303,7 +301,7 @@ module dy_neighbor
                                      |=> commit_valid_i && $stable(commit_i));
 
   // One capture per tile at a time
-  a_open_one_per_tile : assert property (open_valid_i |-> !capture_busy[open_i.tile]);
+  a_open_one_per_tile : assert property (open_valid_i |-> !open_done_o[open_i.tile]);
 
   // Opens and commits stay inside the CTU and aligned to their size
   a_open_luma   : assert property (open_valid_i && !open_i.chroma |-> open_aligned);
