@@ -132,12 +132,12 @@ The neighbor manager relies on the following order from the quadtree.
 
 An open is captured in three stages (gather, substitution, filters and slot
 write). ``open_done`` is pulsed in the second stage, one cycle before the
-slots are written, and a reference read of a slot in its write cycle is
-answered with the new set. A pass started on ``open_done`` therefore reads a
-complete set, provided the scheduler registers ``open_done`` before it
-offers the pass, and the assertion ``a_ref_after_done`` checks that no slot
-is read in the ``open_done`` cycle. The next open of the tile may arrive in
-the cycle after ``open_done``.
+slots are written. A pass started on ``open_done`` must therefore read its
+slot two cycles after ``open_done`` or later, which the scheduler's
+slot-ready register and pass output register provide. The assertions
+``a_ref_after_done`` and ``a_ref_after_write`` check that no slot is read in
+either of the two cycles. The next open of the tile may arrive in the cycle
+after ``open_done``.
 
 2.4 Pruner channels
 -------------------
@@ -399,6 +399,10 @@ Shortlist (``rmd_valid_o``)        10      11
 ``pass_done_valid_o``              11      11
 Last prediction write, latest      10      10
 =================================  ======  ==============
+
+The predictor unit test ``quad_stream`` (``make test-unit-pred-8b`` and
+``-10b``) checks that each 4×4 shortlist leaves 11 cycles after the accept of
+its last pass, one build cycle and the ten of the table.
 
 The predictor-busy output is high in the index stage of every beat, which is
 the cycle after the beat issues.

@@ -89,8 +89,9 @@ module dy_nbr_refs
   dy_sample_t    [   NumLevels-1:1]                  smoothed_corner;
   logic          [    NumTiles-1:0][NumRefSlots-1:0] slot_we;
   dy_cand_list_t [    NumTiles-1:0][  NumLevels-1:0] slot_cand_q;
-  dy_ref_set_t   [    NumTiles-1:0][NumRefSlots-1:0] slot_set;
-  dy_ref_set_t   [ NumRefSlots-1:0]                  fresh_set;
+  dy_ref_line_t  [    NumTiles-1:0][NumRefSlots-1:0] slot_raw;
+  dy_ref_line_t  [    NumTiles-1:0][  NumLevels-1:1] slot_filtered;
+  dy_cand_list_t [    NumTiles-1:0][NumRefSlots-1:0] slot_cand;
   dy_ref_set_t                                       ref_q;
 
   // ===========================================================================
@@ -288,9 +289,6 @@ module dy_nbr_refs
     for (genvar l = 0; l < NumLevels; l++) begin : g_luma
       localparam int unsigned Span = 8 << l;
 
-      dy_ref_line_t raw;
-      dy_ref_line_t filtered;
-
       dy_nbr_slot #(
           .Span(Span)
       ) u_raw (
@@ -299,12 +297,10 @@ module dy_nbr_refs
           .left_i  (reference_left_q[l][Span-1:0]),
           .corner_i(reference_corner_q[l]),
           .top_i   (reference_top_q[l][Span-1:0]),
-          .line_o  (raw)
+          .line_o  (slot_raw[t][l])
       );
 
-      if (l == 0) begin : g_unfiltered
-        assign filtered = raw;
-      end else begin : g_filtered
+      if (l != 0) begin : g_filtered
         dy_nbr_slot #(
             .Span(Span)
         ) u_filtered (
@@ -313,7 +309,7 @@ module dy_nbr_refs
             .left_i  (smoothed_left[l][Span-1:0]),
             .corner_i(smoothed_corner[l]),
             .top_i   (smoothed_top[l][Span-1:0]),
-            .line_o  (filtered)
+            .line_o  (slot_filtered[t][l])
         );
       end
 
@@ -323,15 +319,11 @@ module dy_nbr_refs
         end
       end
 
-      assign slot_set[t][l].raw      = raw;
-      assign slot_set[t][l].filtered = filtered;
-      assign slot_set[t][l].cand     = slot_cand_q[t][l];
-      assign cand_num_o[t][l]        = slot_we[t][l] ? level_cand[l].num : slot_cand_q[t][l].num;
+      assign slot_cand[t][l]  = slot_cand_q[t][l];
+      assign cand_num_o[t][l] = slot_we[t][l] ? level_cand[l].num : slot_cand_q[t][l].num;
     end
 
     for (genvar p = 0; p < 2; p++) begin : g_chroma
-      dy_ref_line_t raw;
-
       dy_nbr_slot #(
           .Span(ChromaSpan)
       ) u_raw (
@@ -340,18 +332,16 @@ module dy_nbr_refs
           .left_i  (reference_left_q[Level16+p][ChromaSpan-1:0]),
           .corner_i(reference_corner_q[Level16+p]),
           .top_i   (reference_top_q[Level16+p][ChromaSpan-1:0]),
-          .line_o  (raw)
+          .line_o  (slot_raw[t][SlotCb+p])
       );
 
-      assign slot_set[t][SlotCb+p].raw      = raw;
-      assign slot_set[t][SlotCb+p].filtered = raw;
-      assign slot_set[t][SlotCb+p].cand     = '0;
+      assign slot_cand[t][SlotCb+p] = '0;
     end
   end
 
-  // Done leaves one cycle ahead of the slot write. A pass started on it
-  // reads its slot in the write cycle at the earliest, which the read port
-  // forwards.
+  // Done leaves one cycle ahead of the slot write, so a pass started on it
+  // must read its slot two cycles later or after, which the scheduler's
+  // slot-ready and output registers give
   for (genvar t = 0; t < NumTiles; t++) begin : g_done
     assign open_done_o[t] = capture_valid_q && (capture_tile_q == dy_tile_t'(t));
   end
@@ -360,54 +350,28 @@ module dy_nbr_refs
   // Reference read port
   // ===========================================================================
 
-  // Sets as they are written, entries past 2N zero as in the slots
-  function automatic dy_ref_line_t line_of(dy_sample_t [LumaSpan-1:0] left, dy_sample_t corner,
-                                           dy_sample_t [LumaSpan-1:0] top, int unsigned span);
-    dy_ref_line_t line;
-    line        = '0;
-    line.corner = corner;
-    for (int i = 0; i < LumaSpan; i++) begin
-      if (i < span) begin
-        line.left[i] = left[i];
-        line.top[i]  = top[i];
-      end
-    end
-    return line;
-  endfunction
+  // Only luma 8x8 to 32x32 keep a filtered line, the other slots return
+  // their raw line in its place
+  logic         read_filtered;
+  dy_ref_line_t read_raw;
+  dy_ref_line_t read_smooth;
 
-  for (genvar l = 0; l < NumLevels; l++) begin : g_fresh
-    localparam int unsigned Span = 8 << l;
+  assign read_filtered = (ref_req_i.slot != '0) && (ref_req_i.slot < 3'(NumLevels));
+  assign read_raw      = slot_raw[ref_req_i.tile][ref_req_i.slot];
 
-    assign fresh_set[l].raw = line_of(
-        reference_left_q[l], reference_corner_q[l], reference_top_q[l], Span
-    );
-    assign fresh_set[l].cand = level_cand[l];
-    if (l == 0) begin : g_unfiltered
-      assign fresh_set[l].filtered = fresh_set[l].raw;
-    end else begin : g_filtered
-      assign fresh_set[l].filtered = line_of(
-          smoothed_left[l], smoothed_corner[l], smoothed_top[l], Span
-      );
-    end
+  always_comb begin
+    case (ref_req_i.slot[1:0])
+      2'd1:    read_smooth = slot_filtered[ref_req_i.tile][1];
+      2'd2:    read_smooth = slot_filtered[ref_req_i.tile][2];
+      default: read_smooth = slot_filtered[ref_req_i.tile][3];
+    endcase
   end
 
-  for (genvar p = 0; p < 2; p++) begin : g_fresh_c
-    assign fresh_set[SlotCb+p].raw = line_of(
-        reference_left_q[Level16+p], reference_corner_q[Level16+p], reference_top_q[Level16+p],
-        ChromaSpan
-    );
-    assign fresh_set[SlotCb+p].filtered = fresh_set[SlotCb+p].raw;
-    assign fresh_set[SlotCb+p].cand = '0;
-  end
-
-  // A read of a slot in its write cycle takes the new set
   always_ff @(posedge clk_i) begin
     if (ref_req_valid_i) begin
-      if (slot_we[ref_req_i.tile][ref_req_i.slot]) begin
-        ref_q <= fresh_set[ref_req_i.slot];
-      end else begin
-        ref_q <= slot_set[ref_req_i.tile][ref_req_i.slot];
-      end
+      ref_q.raw      <= read_raw;
+      ref_q.filtered <= read_filtered ? read_smooth : read_raw;
+      ref_q.cand     <= slot_cand[ref_req_i.tile][ref_req_i.slot];
     end
   end
 
@@ -425,14 +389,20 @@ module dy_nbr_refs
 
   a_ref_slot : assert property (ref_req_valid_i |-> ref_req_i.slot < 3'(NumRefSlots));
 
-  // No slot is read in its open_done cycle, one cycle before it is written
-  logic read_early;
+  // No slot is read in its open_done cycle or in its write cycle
+  logic read_done;
+  logic read_write;
 
-  assign read_early = ref_req_valid_i && capture_valid_q && (ref_req_i.tile == capture_tile_q)
+  assign read_done  = ref_req_valid_i && capture_valid_q && (ref_req_i.tile == capture_tile_q)
                    && (capture_chroma_q ? (ref_req_i.slot >= 3'(SlotCb))
                                         : (ref_req_i.slot <= 3'(capture_level_q)));
+  assign read_write = ref_req_valid_i && slot_we[ref_req_i.tile][ref_req_i.slot];
 
-  a_ref_after_done : assert property (!read_early);
+  a_ref_after_done  : assert property (!read_done);
+  a_ref_after_write : assert property (!read_write);
+
+  // Slot writes come only from a capture one cycle earlier
+  a_write_after_capture : assert property (reference_valid_q |-> $past(capture_valid_q));
 
   // The substitution relies on availability being a prefix on each side
   a_left_prefix : assert property (capture_valid_q

@@ -147,6 +147,11 @@ module dy_unit_pred_tb;
   longint       accept_first;
   longint       accept_last;
 
+  // Accept of each tile's last 4x4 pass, and the cycles to its shortlist
+  localparam int QuadShortlistCycles = 11;
+  longint       quad_accept   [NumTiles];
+  int           quad_latency  [$];
+
   always_ff @(posedge clk) cycle <= cycle + 1;
 
   // Predictor-busy cycles, one per beat of every pass
@@ -250,6 +255,7 @@ module dy_unit_pred_tb;
       rmd_seen++;
       rmd_last = rmd;
       rmd_all.push_back(rmd);
+      if (rmd.level == Level4) quad_latency.push_back(int'(cycle - quad_accept[rmd.tile]));
     end
   end
 
@@ -264,6 +270,7 @@ module dy_unit_pred_tb;
     if (accepts == 0) accept_first = cycle;
     accept_last = cycle;
     accepts++;
+    if (value.kind == PassRmd && value.level == Level4 && value.last) quad_accept[value.tile] = cycle;
     if (verbose) begin
       $display(
           "%0d: pass tile %0d kind %0d level %0d plane %0d cand %0d mode %0d strip %0d last %0d",
@@ -518,7 +525,8 @@ module dy_unit_pred_tb;
 
   // One 4x4 PU in every tile, all RMD passes back to back. With the MD store
   // always ready, the predictor must take a pass and send its one write in
-  // every cycle of the stream.
+  // every cycle of the stream, and each shortlist must follow the accept of
+  // its last pass by one build cycle and ten pipeline cycles.
   task automatic quad_stream();
     pu_plan_t plans     [NumTiles];
     dy_pass_t passes    [       $];
@@ -533,6 +541,7 @@ module dy_unit_pred_tb;
       start_rmd   = rmd_seen;
       accepts     = 0;
       quad_writes = 0;
+      quad_latency.delete();
       foreach (passes[i]) send_pass(passes[i]);
       wait_idle(passes_sent);
 
@@ -543,6 +552,13 @@ module dy_unit_pred_tb;
         for (int t = 0; t < NumTiles; t++) check_shortlist(plans[t], rmd_all[t]);
       end
       check_all_seen();
+      foreach (quad_latency[i]) begin
+        if (quad_latency[i] != QuadShortlistCycles) begin
+          fail($sformatf("4x4 shortlist %0d cycles after its last pass, expected %0d",
+                         quad_latency[i], QuadShortlistCycles));
+          break;
+        end
+      end
       if (accept_last - accept_first + 1 != longint'(passes.size())
           || quad_writes != passes.size()
           || quad_last - quad_first + 1 != longint'(passes.size())) begin
