@@ -325,10 +325,10 @@ reference set in the accept cycle, and the context is built from it in the
 next cycle. The context of a pass holds its projected main reference (98
 samples, indices −32 to 65), the short reference of the second 4×4
 candidate, the decoded modes, the DC partial sums and the mode-bit weights. A
-context waits in a three-entry FIFO only while an earlier pass holds the
-issue stage, otherwise it starts in its build cycle. A pass then issues one
-beat of up to 32 samples per cycle through the stages of the following
-table.
+context starts in its build cycle when the issue stage is free and the start
+conditions below hold, and otherwise waits in a three-entry FIFO. A pass
+issues one beat of up to 32 samples per cycle through the stages of the
+following table.
 
 ========  =================================  ======================================
 Stage     Module                             Work
