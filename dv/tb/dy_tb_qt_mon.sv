@@ -26,8 +26,8 @@ module dy_tb_qt_mon
     input dy_rmd_rsp_t                   rmd_i,
     input logic                          rdo_req_fire_i,
     input dy_rdo_req_t                   rdo_req_i,
-    input logic                          rdo_rsp_valid_i,
-    input dy_rdo_rsp_t                   rdo_rsp_i,
+    input logic           [RdoLanes-1:0] rdo_rsp_valid_i,
+    input dy_rdo_rsp_t    [RdoLanes-1:0] rdo_rsp_i,
     input logic           [NumTiles-1:0] region_release_i,
 
     // Predictor and RDO lanes
@@ -39,7 +39,7 @@ module dy_tb_qt_mon
 );
 
   localparam int unsigned NumLevelsNode = NumLevels;
-  localparam int unsigned NumSteps = 7;
+  localparam int unsigned NumSteps = 8;
 
   // ===========================================================================
   // Sample lists
@@ -52,8 +52,8 @@ module dy_tb_qt_mon
   longint unsigned job_end;
   longint unsigned busy_total;
   longint unsigned lane_total[2];
-  longint unsigned unsplit_total;
-  longint unsigned unsplit_late;
+  longint unsigned unsplit_total[NumLevelsNode];
+  longint unsigned unsplit_late[NumLevelsNode];
   int unsigned pass_max;
   longint unsigned pass_start;
   bit in_job;
@@ -78,8 +78,18 @@ module dy_tb_qt_mon
 
   dy_nbr_open_t open_q[NumTiles];
 
-  // Steps of one 4x4 loop: capture, pass wait, RMD, RDO wait, RDO, commit,
-  // open request
+  // Steps of one 4x4 loop, each timed from the step before it
+  typedef enum int unsigned {
+    StepCapture,
+    StepFirstPass,
+    StepLastPass,
+    StepShortlist,
+    StepRdoReq,
+    StepRdoRsp,
+    StepCommit,
+    StepOpen
+  } step_e;
+
   longint unsigned step_cycle[NumTiles][NumSteps];
   bit step_seen[NumTiles][NumSteps];
   int unsigned step_samples[NumSteps][$];
@@ -87,6 +97,24 @@ module dy_tb_qt_mon
   longint unsigned ready_cycle[NumTiles];
   bit ready_seen[NumTiles];
   longint unsigned leaf_commit_cycle[NumTiles];
+
+  // Steps owned by the quadtree and the scheduler, summed per loop
+  int unsigned share_samples[$];
+
+  // Slowest loop and slowest node resolution, step by step
+  int unsigned loop_worst;
+  int unsigned loop_worst_steps[NumSteps];
+  int unsigned loop_worst_tile;
+  longint unsigned loop_worst_cycle;
+
+  // Node resolution: last 4x4 commit, parent commit, open, capture done
+  int unsigned node_step_samples[3][$];
+  longint unsigned node_commit_cycle[NumTiles];
+  bit node_commit_seen[NumTiles];
+  int unsigned node_worst;
+  int unsigned node_worst_steps[3];
+  int unsigned node_worst_tile;
+  longint unsigned node_worst_cycle;
 
   // Unsplit J of the open node per level, against its last child's commit
   bit node_live[NumTiles][NumLevelsNode];
@@ -99,8 +127,8 @@ module dy_tb_qt_mon
 
   function automatic void close_node(int t, int l);
     if (node_live[t][l] && (node_rsp[t][l] >= NumCand) && node_child_seen[t][l]) begin
-      unsplit_total++;
-      if (node_j_cycle[t][l] > node_child_cycle[t][l]) unsplit_late++;
+      unsplit_total[l]++;
+      if (node_j_cycle[t][l] > node_child_cycle[t][l]) unsplit_late[l]++;
     end
     node_live[t][l] = 1'b0;
   endfunction
@@ -194,18 +222,22 @@ module dy_tb_qt_mon
 
       // Steps of the 4x4 PU in flight
       if (pass_fire_i && (pass_i.kind == PassRmd) && (pass_i.level == Level4)) begin
-        mark(int'(pass_i.tile), 1);
+        mark(int'(pass_i.tile), StepFirstPass);
+        if (pass_i.last) mark(int'(pass_i.tile), StepLastPass);
       end
-      if (rmd_valid_i && (rmd_i.level == Level4)) mark(int'(rmd_i.tile), 2);
+      if (rmd_valid_i && (rmd_i.level == Level4)) mark(int'(rmd_i.tile), StepShortlist);
       if (rdo_req_fire_i && (rdo_req_i.plane == PlaneY) && (rdo_req_i.level == Level4)) begin
-        mark(int'(rdo_req_i.tile), 3);
+        mark(int'(rdo_req_i.tile), StepRdoReq);
       end
-      if (rdo_rsp_valid_i && (rdo_rsp_i.plane == PlaneY) && (rdo_rsp_i.level == Level4)) begin
-        step_cycle[rdo_rsp_i.tile][4] = cycle;
-        step_seen[rdo_rsp_i.tile][4]  = 1'b1;
+      for (int lane = 0; lane < RdoLanes; lane++) begin
+        if (rdo_rsp_valid_i[lane] && (rdo_rsp_i[lane].plane == PlaneY)
+            && (rdo_rsp_i[lane].level == Level4)) begin
+          step_cycle[rdo_rsp_i[lane].tile][StepRdoRsp] = cycle;
+          step_seen[rdo_rsp_i[lane].tile][StepRdoRsp]  = 1'b1;
+        end
       end
       if (commit_fire_i && (commit_i.plane == PlaneY) && (commit_i.level == Level4)) begin
-        mark(int'(commit_i.tile), 5);
+        mark(int'(commit_i.tile), StepCommit);
       end
 
       for (int t = 0; t < NumTiles; t++) begin
@@ -213,19 +245,44 @@ module dy_tb_qt_mon
           int unsigned level;
           level = int'(open_q[t].level);
           if (level == 0 && ready_seen[t]) begin
+            int unsigned steps[NumSteps];
             loop_samples.push_back(int'(cycle - ready_cycle[t]));
-            step_cycle[t][6] = open_fire_cycle[t];
-            step_seen[t][6]  = 1'b1;
-            step_seen[t][0]  = 1'b1;
+            step_cycle[t][StepOpen] = open_fire_cycle[t];
+            step_seen[t][StepOpen]  = 1'b1;
+            step_seen[t][StepCapture] = 1'b1;
             if (step_seen[t].and() != 0) begin
-              step_samples[0].push_back(int'(cycle - step_cycle[t][6]));
-              step_samples[1].push_back(int'(step_cycle[t][1] - ready_cycle[t]));
-              for (int k = 2; k < NumSteps; k++) begin
-                step_samples[k].push_back(int'(step_cycle[t][k] - step_cycle[t][k-1]));
+              steps[StepCapture]   = int'(cycle - step_cycle[t][StepOpen]);
+              steps[StepFirstPass] = int'(step_cycle[t][StepFirstPass] - ready_cycle[t]);
+              for (int k = StepLastPass; k < NumSteps; k++) begin
+                steps[k] = int'(step_cycle[t][k] - step_cycle[t][k-1]);
+              end
+              for (int k = 0; k < NumSteps; k++) step_samples[k].push_back(steps[k]);
+              share_samples.push_back(steps[StepFirstPass] + steps[StepRdoReq]
+                                      + steps[StepCommit] + steps[StepOpen]);
+              if (int'(cycle - ready_cycle[t]) > loop_worst) begin
+                loop_worst       = int'(cycle - ready_cycle[t]);
+                loop_worst_steps = steps;
+                loop_worst_tile  = t;
+                loop_worst_cycle = cycle;
               end
             end
           end else if (level != 0 && level != int'(Level32) && ready_seen[t]) begin
-            node_samples[level].push_back(int'(cycle - leaf_commit_cycle[t]));
+            int unsigned steps[3];
+            int unsigned total;
+            total = int'(cycle - leaf_commit_cycle[t]);
+            node_samples[level].push_back(total);
+            if (level == 1) begin
+              steps[0] = node_commit_seen[t] ? int'(node_commit_cycle[t] - leaf_commit_cycle[t]) : 0;
+              steps[1] = int'(open_fire_cycle[t] - leaf_commit_cycle[t]) - steps[0];
+              steps[2] = int'(cycle - open_fire_cycle[t]);
+              for (int k = 0; k < 3; k++) node_step_samples[k].push_back(steps[k]);
+              if (total > node_worst) begin
+                node_worst       = total;
+                node_worst_steps = steps;
+                node_worst_tile  = t;
+                node_worst_cycle = cycle;
+              end
+            end
           end
           ready_cycle[t] = cycle;
           ready_seen[t]  = 1'b1;
@@ -248,7 +305,13 @@ module dy_tb_qt_mon
       if (commit_fire_i && (commit_i.plane == PlaneY)) begin
         int t;
         t = int'(commit_i.tile);
-        if (commit_i.level == Level4) leaf_commit_cycle[t] = cycle;
+        if (commit_i.level == Level4) begin
+          leaf_commit_cycle[t] = cycle;
+          node_commit_seen[t]  = 1'b0;
+        end else if (!node_commit_seen[t]) begin
+          node_commit_cycle[t] = cycle;
+          node_commit_seen[t]  = 1'b1;
+        end
         for (int l = 1; l < NumLevelsNode; l++) begin
           int unsigned size4;
           size4 = 1 << l;
@@ -278,15 +341,19 @@ module dy_tb_qt_mon
         if (region_release_i[t]) chroma_live[t] = 1'b0;
       end
 
-      // Unsplit J, known once every candidate has answered
-      if (rdo_rsp_valid_i && (rdo_rsp_i.plane == PlaneY) && (rdo_rsp_i.level != Level4)) begin
-        int t;
-        int l;
-        t = int'(rdo_rsp_i.tile);
-        l = int'(rdo_rsp_i.level);
-        if (node_live[t][l] && (node_x4[t][l] == rdo_rsp_i.x4) && (node_y4[t][l] == rdo_rsp_i.y4)) begin
-          node_rsp[t][l]++;
-          if (node_rsp[t][l] == NumCand) node_j_cycle[t][l] = cycle;
+      // Unsplit J, known once every candidate has answered, on either lane
+      for (int lane = 0; lane < RdoLanes; lane++) begin
+        if (rdo_rsp_valid_i[lane] && (rdo_rsp_i[lane].plane == PlaneY)
+            && (rdo_rsp_i[lane].level != Level4)) begin
+          int t;
+          int l;
+          t = int'(rdo_rsp_i[lane].tile);
+          l = int'(rdo_rsp_i[lane].level);
+          if (node_live[t][l] && (node_x4[t][l] == rdo_rsp_i[lane].x4)
+              && (node_y4[t][l] == rdo_rsp_i[lane].y4)) begin
+            node_rsp[t][l]++;
+            if (node_rsp[t][l] == NumCand) node_j_cycle[t][l] = cycle;
+          end
         end
       end
     end
@@ -323,17 +390,36 @@ module dy_tb_qt_mon
     longint unsigned steady_end_busy;
     span = job_end - job_start;
     $display("PERF 4x4 loop cycles: %s", spread(loop_samples));
-    $display("PERF 4x4 loop, references ready to first RMD pass: %s", spread(step_samples[1]));
-    $display("PERF 4x4 loop, first RMD pass to shortlist: %s", spread(step_samples[2]));
-    $display("PERF 4x4 loop, shortlist to first RDO request: %s", spread(step_samples[3]));
-    $display("PERF 4x4 loop, first RDO request to last response: %s", spread(step_samples[4]));
-    $display("PERF 4x4 loop, last response to commit: %s", spread(step_samples[5]));
-    $display("PERF 4x4 loop, commit to next open: %s", spread(step_samples[6]));
-    $display("PERF 4x4 loop, open to references ready: %s", spread(step_samples[0]));
+    $display("PERF 4x4 loop, references ready to first pass accepted: %s",
+             spread(step_samples[StepFirstPass]));
+    $display("PERF 4x4 loop, first pass to last pass accepted: %s",
+             spread(step_samples[StepLastPass]));
+    $display("PERF 4x4 loop, last pass to shortlist: %s", spread(step_samples[StepShortlist]));
+    $display("PERF 4x4 loop, shortlist to first RDO request accepted: %s",
+             spread(step_samples[StepRdoReq]));
+    $display("PERF 4x4 loop, first RDO request to last response: %s",
+             spread(step_samples[StepRdoRsp]));
+    $display("PERF 4x4 loop, last response to commit accepted: %s",
+             spread(step_samples[StepCommit]));
+    $display("PERF 4x4 loop, commit to next open accepted: %s", spread(step_samples[StepOpen]));
+    $display("PERF 4x4 loop, open to references ready: %s", spread(step_samples[StepCapture]));
+    $display("PERF 4x4 loop, quadtree and scheduler steps (first pass, RDO request, commit, next open): %s",
+             spread(share_samples));
+    $display("PERF 4x4 loop, slowest: %0d cycles, tile %0d, cycle %0d, steps %p", loop_worst,
+             loop_worst_tile, loop_worst_cycle, loop_worst_steps);
     $display("PERF node resolution cycles, next 8x8 sibling: %s", spread(node_samples[1]));
     $display("PERF node resolution cycles, next 16x16 sibling: %s", spread(node_samples[2]));
-    $display("PERF unsplit J after the last child's commit: %0d of %0d nodes", unsplit_late,
-             unsplit_total);
+    $display("PERF node resolution, last 4x4 commit to parent commit: %s",
+             spread(node_step_samples[0]));
+    $display("PERF node resolution, to next open accepted: %s", spread(node_step_samples[1]));
+    $display("PERF node resolution, open to references ready: %s", spread(node_step_samples[2]));
+    $display("PERF node resolution, slowest: %0d cycles, tile %0d, cycle %0d, steps %p",
+             node_worst, node_worst_tile, node_worst_cycle, node_worst_steps);
+    $display("PERF unsplit J after the last child's commit: %0d of %0d nodes",
+             unsplit_late.sum(), unsplit_total.sum());
+    $display("PERF unsplit J after the last child's commit, 8x8 / 16x16 / 32x32: %0d of %0d, %0d of %0d, %0d of %0d",
+             unsplit_late[1], unsplit_total[1], unsplit_late[2], unsplit_total[2],
+             unsplit_late[3], unsplit_total[3]);
     $display("PERF luma RDO requests while the previous region's chroma runs: %0d of %0d",
              luma_rdo_overlap, luma_rdo_total);
     $display("PERF longest predictor pass: %0d cycles", pass_max);
