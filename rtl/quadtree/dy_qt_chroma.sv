@@ -111,6 +111,7 @@ module dy_qt_chroma
   dy_blk_info_t            blk;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                    step_last;
+  logic         [1:0]      pass_step;
   logic                    step_cand;
   dy_plane_e               step_plane;
   dy_mode_t                step_mode;
@@ -124,6 +125,10 @@ module dy_qt_chroma
   assign step_plane = step_q[0] ? PlaneCr : PlaneCb;
   assign step_mode = step_cand ? ModePlanar : dm_q;
   assign step_last = (step_q == (two_q ? 2'd3 : 2'd1));
+
+  // A grant comes in the cycle after the scheduler took the pass, so the next
+  // step is shown in that cycle already
+  assign pass_step = pass_grant_i ? step_q + 2'd1 : step_q;
 
   assign done_hit = pass_done_valid_i && (pass_done_i.tile == dy_tile_t'(Tile))
                  && (pass_done_i.kind == PassChroma);
@@ -150,9 +155,9 @@ module dy_qt_chroma
     pass_o.level        = level_q;
     pass_o.x4           = open_o.x4;
     pass_o.y4           = open_o.y4;
-    pass_o.plane        = step_plane;
-    pass_o.cand         = dy_cand_idx_t'(step_cand);
-    pass_o.mode         = step_mode;
+    pass_o.plane        = pass_step[0] ? PlaneCr : PlaneCb;
+    pass_o.cand         = dy_cand_idx_t'(pass_step[1]);
+    pass_o.mode         = pass_step[1] ? ModePlanar : dm_q;
     pass_o.last         = 1'b1;
 
     rdo_req_o           = '0;
@@ -180,7 +185,7 @@ module dy_qt_chroma
   end
 
   assign open_valid_o    = (state_q == StOpen);
-  assign pass_valid_o    = (state_q == StPass);
+  assign pass_valid_o    = (state_q == StPass) && !(pass_grant_i && step_last);
   assign rdo_req_valid_o = (state_q == StRdo);
   assign collect_o       = (state_q inside {StRdo, StWaitRsp});
   assign commit_valid_o  = (state_q == StCommit);

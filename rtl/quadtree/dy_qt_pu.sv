@@ -62,7 +62,11 @@ module dy_qt_pu
     output logic            cbf_o,
     output logic            mpm_flag_o,
     output logic      [1:0] mpm_idx_o,
-    output logic      [4:0] rem_o
+    output logic      [4:0] rem_o,
+
+    // Every candidate's cost at or above a bound, a hint for the walk
+    input  dy_cost_t bound_i,
+    output logic     over_o
 );
 
   localparam dy_level_t LevelId = dy_level_t'(Level);
@@ -110,6 +114,7 @@ module dy_qt_pu
   logic         [        1:0] rdo_out_q;
 
   logic                       rmd_hit;
+  logic                       rdo_early;
   logic                       pred_done_hit;
   logic                       rsp_hit;
   logic                       rsp_any;
@@ -158,37 +163,79 @@ module dy_qt_pu
   // ===========================================================================
 
   // 4x4 passes cover two list entries each
-  always_comb begin
+  function automatic logic rmd_last_of(dy_cand_idx_t cand, logic [1:0] strip, logic [2:0] num);
     if (Level == 0) begin
-      rmd_last = (32'(cand_q) + 2 >= 32'(cand_num));
-    end else begin
-      rmd_last = (32'(cand_q) + 1 >= 32'(cand_num)) && (32'(strip_q) == NumStrip - 1);
+      return 32'(cand) + 2 >= 32'(num);
     end
-    pred_last = (32'(strip_q) == NumStrip - 1);
+    return (32'(cand) + 1 >= 32'(num)) && (32'(strip) == NumStrip - 1);
+  endfunction
+
+  assign rmd_last  = rmd_last_of(cand_q, strip_q, cand_num);
+  assign pred_last = (32'(strip_q) == NumStrip - 1);
+
+  // The grant of a pass comes in the cycle after the scheduler took it, so
+  // the pass after the granted one is shown in that cycle already
+  dy_cand_idx_t       next_cand;
+  logic         [1:0] next_strip;
+  logic               next_slot;
+  logic               next_more;
+
+  always_comb begin
+    next_cand  = cand_q;
+    next_strip = strip_q;
+    next_slot  = slot_q;
+    next_more  = 1'b1;
+    if (state_q == StIdle) begin
+      next_cand  = '0;
+      next_strip = '0;
+    end else if (pass_grant_i) begin
+      if (state_q == StPred) begin
+        if (!pred_last) begin
+          next_strip = strip_q + 2'd1;
+        end else if (32'(slot_q) == NumCand - 1) begin
+          next_more = 1'b0;
+        end else begin
+          next_strip = '0;
+          next_slot  = 1'b1;
+        end
+      end else if (rmd_last) begin
+        next_more = 1'b0;
+      end else if (Level == 0) begin
+        next_cand = cand_q + 3'd2;
+      end else if (32'(strip_q) == NumStrip - 1) begin
+        next_strip = '0;
+        next_cand  = cand_q + 3'd1;
+      end else begin
+        next_strip = strip_q + 2'd1;
+      end
+    end
   end
 
+  // The first pass is offered in the cycle of the start, which is the cycle
+  // of the capture's done pulse
   always_comb begin
     pass_o       = '0;
     pass_o.tile  = dy_tile_t'(Tile);
     pass_o.level = LevelId;
-    pass_o.x4    = x4_q;
-    pass_o.y4    = y4_q;
+    pass_o.x4    = (state_q == StIdle) ? x4_i : x4_q;
+    pass_o.y4    = (state_q == StIdle) ? y4_i : y4_q;
     pass_o.plane = PlaneY;
-    pass_o.strip = strip_q;
+    pass_o.strip = next_strip;
     pass_o.epoch = epoch_q;
     if (state_q == StPred) begin
       pass_o.kind = PassRdo;
-      pass_o.cand = dy_cand_idx_t'(slot_q);
-      pass_o.mode = short_mode_q[slot_q];
-      pass_o.last = pred_last;
+      pass_o.cand = dy_cand_idx_t'(next_slot);
+      pass_o.mode = short_mode_q[next_slot];
+      pass_o.last = (32'(next_strip) == NumStrip - 1);
     end else begin
       pass_o.kind = PassRmd;
-      pass_o.cand = cand_q;
-      pass_o.last = rmd_last;
+      pass_o.cand = next_cand;
+      pass_o.last = rmd_last_of(next_cand, next_strip, cand_num);
     end
   end
 
-  assign pass_valid_o = !draining_q && (state_q inside {StRmd, StPred});
+  assign pass_valid_o = !draining_q
+                     && (((state_q inside {StRmd, StPred}) && next_more) || ((state_q == StIdle) && start_i));
   assign pass_class_o = (state_q == StPred) ? ClassRdo : (chain_class_i ? ClassChain : ClassBack);
 
   // ===========================================================================
@@ -220,11 +267,22 @@ module dy_qt_pu
     rdo_req_o.lambda = ctx_i.lambda;
     rdo_req_o.mode_bits =
         mode_bits(short_mode_q[slot_q], mpm_q, weights_i.mpm0, weights_i.mpm12, weights_i.rem);
+    if (rdo_early) begin
+      rdo_req_o.pred_slot = rmd_i.short_idx[0];
+      rdo_req_o.rdo_cand = 1'b0;
+      rdo_req_o.mode = rmd_i.short_mode[0];
+      rdo_req_o.mode_bits =
+          mode_bits(rmd_i.short_mode[0], rmd_i.mpm, weights_i.mpm0, weights_i.mpm12, weights_i.rem);
+    end
     rdo_req_o.epoch = epoch_q;
   end
 
+  // A 4x4 or 8x8 shortlist that finds its gate open offers its first request
+  // in the cycle it arrives
+  assign rdo_early = (Level < 2) && rmd_hit && rdo_gate_i;
+
   // A shortlist that finds its gate open skips the gate state
-  assign rdo_req_valid_o = !draining_q && (state_q == StRdo);
+  assign rdo_req_valid_o = !draining_q && ((state_q == StRdo) || rdo_early);
   assign bank_claim_o    = !draining_q && rdo_gate_i
                         && ((state_q == StGate) || ((Level < 2) && rmd_hit));
 
@@ -262,7 +320,7 @@ module dy_qt_pu
         abort_pend_q <= 1'b1;
       end
 
-      if (draining_q && (pass_out_q == '0) && !rmd_out_q && (rdo_out_q == '0)) begin
+      if (draining_q && (pass_out_q == '0) && !pass_grant_i && !rmd_out_q && (rdo_out_q == '0)) begin
         draining_q <= 1'b0;
       end
 
@@ -305,8 +363,15 @@ module dy_qt_pu
             strip_q      <= '0;
             if (Level >= 2) begin
               state_q <= StPred;
+            end else if (!rdo_gate_i) begin
+              state_q <= StGate;
+            end else if (!rdo_fire) begin
+              state_q <= StRdo;
+            end else if (NumCand == 1) begin
+              state_q <= StWaitRsp;
             end else begin
-              state_q <= rdo_gate_i ? StRdo : StGate;
+              state_q <= StRdo;
+              slot_q  <= 1'b1;
             end
           end
         end
@@ -372,14 +437,20 @@ module dy_qt_pu
   // Outstanding jobs, counted whatever their epoch
   // ===========================================================================
 
+  // A grant names the pass shown in the cycle before, which an abort in
+  // between may have taken from the sequencer
+  logic shown_rmd_last_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pass_out_q <= '0;
-      rmd_out_q  <= 1'b0;
-      rdo_out_q  <= '0;
+      shown_rmd_last_q <= 1'b0;
+      pass_out_q       <= '0;
+      rmd_out_q        <= 1'b0;
+      rdo_out_q        <= '0;
     end else begin
-      pass_out_q <= pass_out_q + 5'(pass_grant_i) - 5'(done_any);
-      if (pass_grant_i && (state_q == StRmd) && rmd_last) begin
+      shown_rmd_last_q <= pass_valid_o && (pass_o.kind == PassRmd) && pass_o.last;
+      pass_out_q       <= pass_out_q + 5'(pass_grant_i) - 5'(done_any);
+      if (pass_grant_i && shown_rmd_last_q) begin
         rmd_out_q <= 1'b1;
       end else if (rmd_any) begin
         rmd_out_q <= 1'b0;
@@ -423,6 +494,13 @@ module dy_qt_pu
     rem_o = mpm_flag_o ? '0 : 5'(mode_sel - dy_mode_t'(below));
   end
 
+  always_comb begin
+    over_o = 1'b1;
+    for (int k = 0; k < NumCand; k++) begin
+      if (cost_q[k] < bound_i) over_o = 1'b0;
+    end
+  end
+
   assign cand_o = pick;
   assign mode_o = mode_sel;
   assign cost_o = cost_q[pick];
@@ -454,7 +532,7 @@ module dy_qt_pu
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> idle_o);
 
   a_grant_valid :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pass_grant_i |-> pass_valid_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pass_grant_i |-> $past(pass_valid_o));
 
   a_rdo_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -13,7 +13,8 @@ module dy_sched
 
     input logic start_i,
 
-    // Requesters, one pass each
+    // Requesters, one pass each. A grant comes in the cycle after its pass was
+    // taken, and in that cycle the requester already shows its next pass.
     input  logic     [NumTiles-1:0][NumReq-1:0]      req_valid_i,
     input  dy_pass_t [NumTiles-1:0][NumReq-1:0]      req_pass_i,
     input  logic     [NumTiles-1:0][NumReq-1:0][1:0] req_class_i,
@@ -90,10 +91,11 @@ module dy_sched
   logic [NumTiles-1:0][     NumReq-1:0] eligible;
   logic [NumTiles-1:0][NumRefSlots-1:0] slot_usable;
 
-  // A slot whose capture restarts in this cycle is not granted either
+  // The slots are written by the cycle of the done pulse, so they are usable
+  // in that cycle. A slot whose capture restarts in this cycle is not.
   always_comb begin
     for (int t = 0; t < NumTiles; t++) begin
-      slot_usable[t] = slot_ready_q[t];
+      slot_usable[t] = slot_ready_q[t] | (open_done_i[t] ? open_mask_q[t] : '0);
       if (open_fire_i && (open_tile_i == dy_tile_t'(t))) begin
         slot_usable[t] = slot_ready_q[t] & ~open_slots(open_chroma_i, open_level_i);
       end
@@ -108,109 +110,160 @@ module dy_sched
   // Class priority and round-robin over tiles
   // ===========================================================================
 
-  logic     [      NumClass-1:0][NumTiles-1:0] class_tile_req;
-  logic     [      NumClass-1:0][         1:0] rr_ptr_q;
-  logic                                        pick_valid;
-  logic     [               1:0]               pick_class;
-  dy_tile_t                                    pick_tile;
-  logic     [$clog2(NumReq)-1:0]               pick_req;
-  logic                                        lock_q;
-  dy_tile_t                                    lock_tile_q;
-  logic     [$clog2(NumReq)-1:0]               lock_req_q;
-  logic                                        load;
+  // Every class, tile and requester test is formed side by side and the
+  // winner is one-hot, because a chain of index picks does not fit the cycle.
+  // The 4x4 passes of the chain class are picked ahead of the rest of it, so
+  // the tightest loop of every tile never waits behind an 8x8 burst.
+  localparam int unsigned NumPick = NumClass + 1;
+
+  logic [ NumPick-1:0][NumTiles-1:0][NumReq-1:0] class_req;
+  logic [ NumPick-1:0][NumTiles-1:0]             class_tile_req;
+  logic [ NumPick-1:0]                           class_any;
+  logic [ NumPick-1:0]                           class_sel;
+  logic [ NumPick-1:0][NumTiles-1:0]             tile_first;
+  logic [ NumPick-1:0][NumTiles-1:0][NumReq-1:0] req_first;
+  logic [ NumPick-1:0][         1:0]             rr_ptr_q;
+  logic [NumTiles-1:0][  NumReq-1:0][       2:0] pick_class;
+  logic [NumTiles-1:0][  NumReq-1:0]             win;
+  logic [NumTiles-1:0][  NumReq-1:0]             lock_q;
+  logic                                          lock_hit;
+  logic                                          pick_valid;
+  logic                                          load;
 
   always_comb begin
-    class_tile_req = '0;
     for (int t = 0; t < NumTiles; t++) begin
       for (int r = 0; r < NumReq; r++) begin
-        if (eligible[t][r]) begin
-          class_tile_req[req_class_i[t][r]][t] = 1'b1;
+        pick_class[t][r] = 3'(req_class_i[t][r]) + 3'd1;
+        if ((req_class_i[t][r] == '0) && (req_pass_i[t][r].level == Level4)) begin
+          pick_class[t][r] = '0;
         end
       end
     end
   end
 
   always_comb begin
-    logic     found;
-    dy_tile_t tile_idx;
-    pick_valid = 1'b0;
-    pick_class = '0;
-    pick_tile  = '0;
-    pick_req   = '0;
-    found      = 1'b0;
-
-    // Class pick
-    for (int c = NumClass - 1; c >= 0; c--) begin
-      if (class_tile_req[c] != '0) begin
-        pick_class = 2'(c);
-        pick_valid = 1'b1;
+    class_tile_req = '0;
+    for (int c = 0; c < NumPick; c++) begin
+      for (int t = 0; t < NumTiles; t++) begin
+        for (int r = 0; r < NumReq; r++) begin
+          class_req[c][t][r] = eligible[t][r] && (pick_class[t][r] == 3'(c));
+        end
+        class_tile_req[c][t] = class_req[c][t] != '0;
       end
-    end
-
-    // Tile pick, first requester at or after the pointer
-    for (int k = 0; k < NumTiles; k++) begin
-      tile_idx = rr_ptr_q[pick_class] + dy_tile_t'(k);
-      if (!found && class_tile_req[pick_class][tile_idx]) begin
-        found     = 1'b1;
-        pick_tile = tile_idx;
-      end
-    end
-
-    // Requester pick inside the tile, smaller blocks first
-    found = 1'b0;
-    for (int r = 0; r < NumReq; r++) begin
-      if (!found && eligible[pick_tile][r] && (req_class_i[pick_tile][r] == pick_class)) begin
-        found    = 1'b1;
-        pick_req = $bits(pick_req)'(r);
-      end
-    end
-
-    // A burst keeps the predictor on one requester until its last pass
-    if (lock_q && eligible[lock_tile_q][lock_req_q]) begin
-      pick_valid = 1'b1;
-      pick_class = req_class_i[lock_tile_q][lock_req_q];
-      pick_tile  = lock_tile_q;
-      pick_req   = lock_req_q;
+      class_any[c] = class_tile_req[c] != '0;
     end
   end
 
-  assign load = pick_valid && (!pass_valid_o || pass_ready_i);
+  // Lower class numbers win
+  always_comb begin
+    for (int c = 0; c < NumPick; c++) begin
+      class_sel[c] = class_any[c];
+      for (int h = 0; h < c; h++) begin
+        if (class_any[h]) class_sel[c] = 1'b0;
+      end
+    end
+  end
+
+  // First requesting tile at or after the class pointer
+  always_comb begin
+    for (int c = 0; c < NumPick; c++) begin
+      for (int t = 0; t < NumTiles; t++) begin
+        tile_first[c][t] = class_tile_req[c][t];
+        for (int k = 0; k < NumTiles; k++) begin
+          // Tiles from the pointer up to t, exclusive, in circular order
+          if ((2'(k - int'(rr_ptr_q[c])) < 2'(t - int'(rr_ptr_q[c]))) && class_tile_req[c][k]) begin
+            tile_first[c][t] = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // Smaller blocks first inside the tile
+  always_comb begin
+    for (int c = 0; c < NumPick; c++) begin
+      for (int t = 0; t < NumTiles; t++) begin
+        for (int r = 0; r < NumReq; r++) begin
+          req_first[c][t][r] = class_req[c][t][r];
+          for (int q = 0; q < r; q++) begin
+            if (class_req[c][t][q]) req_first[c][t][r] = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // A burst keeps the predictor on one requester until its last pass, and
+  // gives way only to 4x4 passes
+  assign lock_hit = ((lock_q & eligible) != '0) && !class_any[0];
 
   always_comb begin
-    grant_o = '0;
-    if (load) begin
-      grant_o[pick_tile][pick_req] = 1'b1;
+    win = '0;
+    for (int t = 0; t < NumTiles; t++) begin
+      for (int r = 0; r < NumReq; r++) begin
+        for (int c = 0; c < NumPick; c++) begin
+          if (class_sel[c] && tile_first[c][t] && req_first[c][t][r]) win[t][r] = 1'b1;
+        end
+      end
+    end
+    if (lock_hit) begin
+      win = lock_q;
     end
   end
 
+  assign pick_valid = (class_any != '0);
+  assign load       = pick_valid && (!pass_valid_o || pass_ready_i);
+
   // ===========================================================================
-  // Output register, pointers and burst lock
+  // Output register, grants, pointers and burst lock
   // ===========================================================================
+
+  dy_pass_t       win_pass;
+  logic           win_burst;
+  logic     [2:0] win_class;
+  dy_tile_t       win_tile;
+
+  always_comb begin
+    win_pass  = '0;
+    win_burst = 1'b0;
+    win_class = '0;
+    win_tile  = '0;
+    for (int t = 0; t < NumTiles; t++) begin
+      for (int r = 0; r < NumReq; r++) begin
+        if (win[t][r]) begin
+          win_pass  = win_pass | req_pass_i[t][r];
+          win_burst = win_burst | req_burst_i[t][r];
+          win_class = win_class | pick_class[t][r];
+          win_tile  = win_tile | dy_tile_t'(t);
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pass_valid_o <= 1'b0;
       pass_o       <= '0;
+      grant_o      <= '0;
       rr_ptr_q     <= '0;
-      lock_q       <= 1'b0;
-      lock_tile_q  <= '0;
-      lock_req_q   <= '0;
+      lock_q       <= '0;
     end else if (start_i) begin
       pass_valid_o <= 1'b0;
+      grant_o      <= '0;
       rr_ptr_q     <= '0;
-      lock_q       <= 1'b0;
+      lock_q       <= '0;
     end else begin
+      grant_o <= '0;
       if (pass_ready_i) begin
         pass_valid_o <= 1'b0;
       end
       if (load) begin
-        pass_valid_o <= 1'b1;
-        pass_o <= req_pass_i[pick_tile][pick_req];
-        pass_o.tile <= pick_tile;
-        rr_ptr_q[pick_class] <= pick_tile + 2'd1;
-        lock_q <= req_burst_i[pick_tile][pick_req] && !req_pass_i[pick_tile][pick_req].last;
-        lock_tile_q <= pick_tile;
-        lock_req_q <= pick_req;
+        pass_valid_o        <= 1'b1;
+        pass_o              <= win_pass;
+        pass_o.tile         <= win_tile;
+        grant_o             <= win;
+        rr_ptr_q[win_class] <= win_tile + 2'd1;
+        lock_q              <= (win_burst && !win_pass.last) ? win : '0;
       end
     end
   end
@@ -247,6 +300,9 @@ module dy_sched
       assume (!pass_slot_reopened);
       assert (!pass_start || pass_refs_ready);
       assert (!pass_valid_o || pass_refs_ready);
+      assert ((win & (win - 1'b1)) == '0);
+      assert ((win & eligible) == win);
+      assert (pick_valid == (win != '0));
     end
   end
 `else
@@ -266,12 +322,17 @@ module dy_sched
       pass_o
   ));
 
-  a_grant_onehot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(grant_o));
+  a_win_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(win));
 
-  a_grant_valid :
+  a_win_eligible :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (grant_o != '0) |-> ((grant_o & req_valid_i) == grant_o));
+    ((win & eligible) == win) && (pick_valid == (win != '0)));
+
+  a_grant_taken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || start_i) (grant_o != '0) |-> $past(
+      load
+  ));
 
   a_open_done_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
