@@ -38,19 +38,17 @@ module dy_qt_link
     input  logic                            commit_ready_i,
     output dy_nbr_commit_t                  commit_o,
 
-    // RDO requests, smaller blocks first and chroma last
+    // RDO requests per lane, smaller blocks first and chroma last
     input  logic        [NumLevels-1:0] luma_rdo_valid_i,
     output logic        [NumLevels-1:0] luma_rdo_ready_o,
     input  dy_rdo_req_t [NumLevels-1:0] luma_rdo_i,
     input  logic                        chroma_rdo_valid_i,
     output logic                        chroma_rdo_ready_o,
     input  dy_rdo_req_t                 chroma_rdo_i,
-    output logic                        rdo_req_valid_o,
-    input  logic                        rdo_req_ready_i,
-    output dy_rdo_req_t                 rdo_req_o
+    output logic        [ RdoLanes-1:0] rdo_req_valid_o,
+    input  logic        [ RdoLanes-1:0] rdo_req_ready_i,
+    output dy_rdo_req_t [ RdoLanes-1:0] rdo_req_o
 );
-
-  localparam logic [2:0] SelChroma = 3'd4;
 
   // ===========================================================================
   // Opens, one outstanding per tile
@@ -120,45 +118,63 @@ module dy_qt_link
   end
 
   // ===========================================================================
-  // RDO requests
+  // RDO requests, one channel per lane
   // ===========================================================================
 
-  logic [NumLevels:0] rdo_valid_all;
-  logic [        2:0] rdo_sel;
-  logic [        2:0] rdo_sel_q;
-  logic               rdo_hold_q;
+  // Each lane has its own channel, so a request that waits for a full lane
+  // never holds back the other lane. Luma levels 0 and 1 and chroma 4x4 go to
+  // the small lane, the rest to the large lane.
+  logic                            chroma_large;
+  logic        [RdoLanes-1:0][2:0] src_valid;
+  dy_rdo_req_t [RdoLanes-1:0][2:0] src_req;
+  logic        [RdoLanes-1:0][1:0] rdo_sel;
+  logic        [RdoLanes-1:0][1:0] rdo_sel_q;
+  logic        [RdoLanes-1:0]      rdo_hold_q;
 
-  assign rdo_valid_all = {chroma_rdo_valid_i, luma_rdo_valid_i};
+  assign chroma_large = (chroma_rdo_i.level != Level4);
 
   always_comb begin
-    rdo_sel = SelChroma;
-    for (int l = NumLevels - 1; l >= 0; l--) begin
-      if (luma_rdo_valid_i[l]) begin
-        rdo_sel = 3'(l);
+    for (int lane = 0; lane < RdoLanes; lane++) begin
+      src_valid[lane][0] = luma_rdo_valid_i[2*lane];
+      src_valid[lane][1] = luma_rdo_valid_i[2*lane+1];
+      src_valid[lane][2] = chroma_rdo_valid_i && (chroma_large == (lane == RdoLaneLarge));
+      src_req[lane][0]   = luma_rdo_i[2*lane];
+      src_req[lane][1]   = luma_rdo_i[2*lane+1];
+      src_req[lane][2]   = chroma_rdo_i;
+      rdo_sel[lane]      = 2'd2;
+      for (int k = 1; k >= 0; k--) begin
+        if (src_valid[lane][k]) begin
+          rdo_sel[lane] = 2'(k);
+        end
       end
-    end
-    if (rdo_hold_q) begin
-      rdo_sel = rdo_sel_q;
+      if (rdo_hold_q[lane]) begin
+        rdo_sel[lane] = rdo_sel_q[lane];
+      end
+      rdo_req_valid_o[lane] = src_valid[lane][rdo_sel[lane]];
+      rdo_req_o[lane]       = src_req[lane][rdo_sel[lane]];
     end
   end
 
-  assign rdo_req_valid_o    = rdo_valid_all[rdo_sel];
-  assign rdo_req_o          = (rdo_sel == SelChroma) ? chroma_rdo_i : luma_rdo_i[rdo_sel[1:0]];
-  assign chroma_rdo_ready_o = (rdo_sel == SelChroma) && rdo_req_ready_i;
-
   always_comb begin
-    luma_rdo_ready_o = '0;
-    if (rdo_sel != SelChroma) begin
-      luma_rdo_ready_o[rdo_sel[1:0]] = rdo_req_ready_i;
+    luma_rdo_ready_o   = '0;
+    chroma_rdo_ready_o = 1'b0;
+    for (int lane = 0; lane < RdoLanes; lane++) begin
+      if (rdo_sel[lane] == 2'd2) begin
+        if (chroma_large == (lane == RdoLaneLarge)) begin
+          chroma_rdo_ready_o = rdo_req_ready_i[lane];
+        end
+      end else begin
+        luma_rdo_ready_o[2*lane+int'(rdo_sel[lane][0])] = rdo_req_ready_i[lane];
+      end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rdo_hold_q <= 1'b0;
+      rdo_hold_q <= '0;
       rdo_sel_q  <= '0;
     end else begin
-      rdo_hold_q <= rdo_req_valid_o && !rdo_req_ready_i;
+      rdo_hold_q <= rdo_req_valid_o & ~rdo_req_ready_i;
       rdo_sel_q  <= rdo_sel;
     end
   end
@@ -180,11 +196,13 @@ module dy_qt_link
       commit_o
   ));
 
-  a_rdo_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    rdo_req_valid_o && !rdo_req_ready_i |=> rdo_req_valid_o && $stable(
-      rdo_req_o
-  ));
+  for (genvar lane = 0; lane < RdoLanes; lane++) begin : g_lane_check
+    a_rdo_stable :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rdo_req_valid_o[lane] && !rdo_req_ready_i[lane] |=> rdo_req_valid_o[lane] && $stable(
+        rdo_req_o[lane]
+    ));
+  end
 
   a_open_done_owner :
   assert property (@(posedge clk_i) disable iff (!rst_ni) open_done_i |-> open_busy_q);

@@ -52,10 +52,10 @@ module dy_qt_tile
     input  logic                          rmd_valid_i,
     input  dy_rmd_rsp_t                   rmd_i,
 
-    // RDO datapath
-    output logic                        rdo_req_valid_o,
-    input  logic                        rdo_req_ready_i,
-    output dy_rdo_req_t                 rdo_req_o,
+    // RDO datapath, one request channel per lane
+    output logic         [RdoLanes-1:0] rdo_req_valid_o,
+    input  logic         [RdoLanes-1:0] rdo_req_ready_i,
+    output dy_rdo_req_t  [RdoLanes-1:0] rdo_req_o,
     input  logic         [RdoLanes-1:0] rdo_data_valid_i,
     input  dy_rdo_data_t [RdoLanes-1:0] rdo_data_i,
     input  logic         [RdoLanes-1:0] rdo_rsp_valid_i,

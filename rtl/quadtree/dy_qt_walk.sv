@@ -180,6 +180,11 @@ module dy_qt_walk
   logic      [NumLevels-1:0]      eng_flag;
   logic      [NumLevels-1:0][1:0] eng_idx;
   logic      [NumLevels-1:0][4:0] eng_rem;
+  // Only the 4x4 engine's hint is read
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic      [NumLevels-1:0]      eng_over;
+  /* verilator lint_on UNUSEDSIGNAL */
+  dy_cost_t  [NumLevels-1:0]      gap_q;
   logic      [NumLevels-1:0]      eng_chain;
 
   always_comb begin
@@ -235,7 +240,9 @@ module dy_qt_walk
         .cbf_o            (eng_cbf[l]),
         .mpm_flag_o       (eng_flag[l]),
         .mpm_idx_o        (eng_idx[l]),
-        .rem_o            (eng_rem[l])
+        .rem_o            (eng_rem[l]),
+        .bound_i          (gap_q[1]),
+        .over_o           (eng_over[l])
     );
   end
 
@@ -302,12 +309,57 @@ module dy_qt_walk
   logic    [NumLevels-1:0] drain_mask;
   logic                    drained;
 
+  logic    [          1:0] pu_next;
+
   assign next_child = node_child_q[act_q] + 2'd1;
-  assign half       = dy_pos_t'(1) << (act_q - 2'd1);
-  assign child_x4   = node_x4_q[act_q] + (next_child[0] ? half : '0);
-  assign child_y4   = node_y4_q[act_q] + (next_child[1] ? half : '0);
+  assign pu_next    = node_child_q[0] + 2'd1;
+
+  // ===========================================================================
+  // Next sibling and stop hints
+  // ===========================================================================
+
+  // A resolved child opens its next sibling at once unless a stop rule may
+  // fire with the child's cost added. gap_q is the room left under the
+  // unsplit J, one cycle old. A stale value only costs a cycle or a cancelled
+  // capture, never a different decision.
+  dy_level_t                 up_level;
+  logic      [          1:0] up_next;
+  dy_pos_t                   up_x4;
+  dy_pos_t                   up_y4;
+  logic                      up_open;
+  logic      [NumLevels-1:0] gap_live_q;
+  logic                      pu_stop_hint;
+  logic                      up_stop_hint;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gap_q      <= '0;
+      gap_live_q <= '0;
+    end else begin
+      for (int l = 1; l < NumLevels; l++) begin
+        gap_q[l]      <= eng_cost[l] - node_flag_sum_q[l];
+        gap_live_q[l] <= unsplit_done_q[l] && (eng_cost[l] > node_flag_sum_q[l]);
+      end
+    end
+  end
+
+  assign up_level = act_q + 2'd1;
+  assign pu_stop_hint = early_any || (unsplit_done_q[1] && (!gap_live_q[1] || eng_over[0]));
+  assign up_stop_hint = early_any || (unsplit_done_q[up_level]
+                     && (!gap_live_q[up_level] || (node_cost_q >= gap_q[up_level])));
+
+  assign up_next = node_child_q[up_level] + 2'd1;
+  assign up_x4 = node_x4_q[up_level] + (up_next[0] ? (dy_pos_t'(1) << act_q) : '0);
+  assign up_y4 = node_y4_q[up_level] + (up_next[1] ? (dy_pos_t'(1) << act_q) : '0);
+  assign up_open = (act_q != Level32) && (node_child_q[up_level] != 2'd3) && !up_stop_hint
+                && !node_absent(
+      ctu_px_i, ctu_py_i, up_x4, up_y4, width_i, height_i
+  );
+  assign half = dy_pos_t'(1) << (act_q - 2'd1);
+  assign child_x4 = node_x4_q[act_q] + (next_child[0] ? half : '0);
+  assign child_y4 = node_y4_q[act_q] + (next_child[1] ? half : '0);
   assign drain_mask = (4'b1 << act_q) - 4'b1;
-  assign drained    = (state_q == StDrain) && ((eng_idle & drain_mask) == drain_mask);
+  assign drained = (state_q == StDrain) && ((eng_idle & drain_mask) == drain_mask);
 
   always_comb begin
     eng_start = '0;
@@ -419,9 +471,22 @@ module dy_qt_walk
             node_sum_q[1]              <= node_sum_q[1] + eng_cost[0];
             node_flag_sum_q[1]         <= node_flag_sum_q[1] + eng_cost[0];
           end
+          // The next 4x4 opens without a pass through StAdvance. A stop rule
+          // that fires meanwhile is taken in StPuWait and cancels that PU.
           if (finish_done) begin
-            act_q   <= Level8;
-            state_q <= StAdvance;
+            act_q <= Level8;
+            if (node_child_q[0] == 2'd3) begin
+              state_q <= StResolve;
+            end else if (pu_stop_hint) begin
+              state_q <= StAdvance;
+            end else begin
+              node_child_q[0] <= pu_next;
+              node_child_q[1] <= pu_next;
+              open_level_q    <= Level4;
+              open_x4_q       <= node_x4_q[1] + dy_pos_t'(pu_next[0]);
+              open_y4_q       <= node_y4_q[1] + dy_pos_t'(pu_next[1]);
+              state_q         <= StOpen;
+            end
           end
         end
 
@@ -485,6 +550,7 @@ module dy_qt_walk
           end
         end
 
+        // A present next sibling opens at once, as after a 4x4 PU
         StUp: begin
           node_open_q[act_q] <= 1'b0;
           if (act_q == Level32) begin
@@ -494,6 +560,13 @@ module dy_qt_walk
             node_flag_sum_q[act_q+1] <= node_flag_sum_q[act_q+1] + node_cost_q;
             act_q                    <= act_q + 2'd1;
             state_q                  <= StAdvance;
+            if (up_open) begin
+              node_child_q[act_q+1] <= up_next;
+              open_level_q          <= act_q;
+              open_x4_q             <= up_x4;
+              open_y4_q             <= up_y4;
+              state_q               <= StOpen;
+            end
           end
         end
 

@@ -112,25 +112,25 @@ module dy_quadtree
   // Tile contexts
   // ===========================================================================
 
-  logic              [NumTiles-1:0]                  tile_open_valid;
-  logic              [NumTiles-1:0]                  tile_open_ready;
-  dy_nbr_open_t      [NumTiles-1:0]                  tile_open;
-  logic              [NumTiles-1:0]                  tile_commit_valid;
-  logic              [NumTiles-1:0]                  tile_commit_ready;
-  dy_nbr_commit_t    [NumTiles-1:0]                  tile_commit;
-  logic              [NumTiles-1:0][NumReq-1:0]      tile_pass_valid;
-  dy_pass_t          [NumTiles-1:0][NumReq-1:0]      tile_pass;
-  logic              [NumTiles-1:0][NumReq-1:0][1:0] tile_pass_class;
-  logic              [NumTiles-1:0][NumReq-1:0]      tile_pass_burst;
-  logic              [NumTiles-1:0][NumReq-1:0]      tile_pass_grant;
-  logic              [NumTiles-1:0]                  tile_rdo_valid;
-  logic              [NumTiles-1:0]                  tile_rdo_ready;
-  dy_rdo_req_t       [NumTiles-1:0]                  tile_rdo;
-  logic              [NumTiles-1:0]                  tile_out_valid;
-  logic              [NumTiles-1:0]                  tile_out_ready;
-  dy_region_info_t   [NumTiles-1:0]                  tile_out;
-  dy_region_rd_rsp_t [NumTiles-1:0]                  tile_rd_rsp;
-  dy_tile_t                                          rd_tile_q;
+  logic              [NumTiles-1:0]                    tile_open_valid;
+  logic              [NumTiles-1:0]                    tile_open_ready;
+  dy_nbr_open_t      [NumTiles-1:0]                    tile_open;
+  logic              [NumTiles-1:0]                    tile_commit_valid;
+  logic              [NumTiles-1:0]                    tile_commit_ready;
+  dy_nbr_commit_t    [NumTiles-1:0]                    tile_commit;
+  logic              [NumTiles-1:0][  NumReq-1:0]      tile_pass_valid;
+  dy_pass_t          [NumTiles-1:0][  NumReq-1:0]      tile_pass;
+  logic              [NumTiles-1:0][  NumReq-1:0][1:0] tile_pass_class;
+  logic              [NumTiles-1:0][  NumReq-1:0]      tile_pass_burst;
+  logic              [NumTiles-1:0][  NumReq-1:0]      tile_pass_grant;
+  logic              [NumTiles-1:0][RdoLanes-1:0]      tile_rdo_valid;
+  logic              [NumTiles-1:0][RdoLanes-1:0]      tile_rdo_ready;
+  dy_rdo_req_t       [NumTiles-1:0][RdoLanes-1:0]      tile_rdo;
+  logic              [NumTiles-1:0]                    tile_out_valid;
+  logic              [NumTiles-1:0]                    tile_out_ready;
+  dy_region_info_t   [NumTiles-1:0]                    tile_out;
+  dy_region_rd_rsp_t [NumTiles-1:0]                    tile_rd_rsp;
+  dy_tile_t                                            rd_tile_q;
 
   for (genvar t = 0; t < NumTiles; t++) begin : g_tile
     dy_qt_tile #(
@@ -221,15 +221,58 @@ module dy_quadtree
       .out_data_o (commit_o)
   );
 
+  // ===========================================================================
+  // RDO requests
+  // ===========================================================================
+
+  // The RDO takes both lanes through one port, and a request that is offered
+  // must stay until accepted. A large-lane request is offered only while
+  // fewer than LargeCredits large jobs are in flight, which leaves room in the
+  // lane's two-entry queue, so it never waits at the port and never holds a
+  // 4x4 request of another tile behind it.
+  localparam int unsigned LargeCredits = 3;
+
+  logic        [NumTiles*RdoLanes-1:0] rdo_in_valid;
+  logic        [NumTiles*RdoLanes-1:0] rdo_in_ready;
+  dy_rdo_req_t [NumTiles*RdoLanes-1:0] rdo_in;
+  logic        [                  2:0] large_out_q;
+  logic                                large_open;
+  logic                                large_fire;
+
+  assign large_open = (32'(large_out_q) < LargeCredits);
+  assign large_fire = rdo_req_valid_o && rdo_req_ready_i
+                   && ((rdo_req_o.plane == PlaneY) ? (rdo_req_o.level >= Level16)
+                                                   : (rdo_req_o.level >= Level8));
+
+  always_comb begin
+    for (int t = 0; t < NumTiles; t++) begin
+      for (int lane = 0; lane < RdoLanes; lane++) begin
+        rdo_in_valid[RdoLanes*t+lane] = tile_rdo_valid[t][lane]
+                                     && ((lane == RdoLaneSmall) || large_open);
+        rdo_in[RdoLanes*t+lane] = tile_rdo[t][lane];
+        tile_rdo_ready[t][lane]       = rdo_in_ready[RdoLanes*t+lane]
+                                     && ((lane == RdoLaneSmall) || large_open);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      large_out_q <= '0;
+    end else begin
+      large_out_q <= large_out_q + 3'(large_fire) - 3'(rdo_rsp_valid_i[RdoLaneLarge]);
+    end
+  end
+
   dy_qt_arb #(
       .data_t(dy_rdo_req_t),
-      .NumIn (NumTiles)
+      .NumIn (NumTiles * RdoLanes)
   ) u_rdo_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (tile_rdo_valid),
-      .in_ready_o (tile_rdo_ready),
-      .in_data_i  (tile_rdo),
+      .in_valid_i (rdo_in_valid),
+      .in_ready_o (rdo_in_ready),
+      .in_data_i  (rdo_in),
       .out_valid_o(rdo_req_valid_o),
       .out_ready_i(rdo_req_ready_i),
       .out_data_o (rdo_req_o)
@@ -319,6 +362,10 @@ module dy_quadtree
     rdo_req_valid_o && !rdo_req_ready_i |=> rdo_req_valid_o && $stable(
       rdo_req_o
   ));
+
+  a_large_credit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (32'(large_out_q) <= LargeCredits) && !(rdo_rsp_valid_i[RdoLaneLarge] && (large_out_q == '0)));
 
   a_region_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
