@@ -263,7 +263,11 @@ module dy_sched
         pass_o.tile         <= win_tile;
         grant_o             <= win;
         rr_ptr_q[win_class] <= win_tile + 2'd1;
-        lock_q              <= (win_burst && !win_pass.last) ? win : '0;
+        if (win_burst && !win_pass.last) begin
+          lock_q <= win;
+        end else if (win_class != '0) begin
+          lock_q <= '0;
+        end
       end
     end
   end
