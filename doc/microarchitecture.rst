@@ -109,6 +109,13 @@ lane, 1 for the large-TU lane). A data beat carries recon beat ``b`` of a TU
 in scan order). Beats of one TU leave in beat order on consecutive cycles, and
 the response of a TU follows its last beat on the same port.
 
+Both lanes take requests through the one rdo req port, and a request that is
+offered stays until it is accepted. Each tile therefore keeps one request
+channel per lane, and the quadtree offers a large-lane request only while
+fewer than three large-lane jobs are in flight. The large lane's two-entry
+queue then always has room for it, so a waiting 16×16 or 32×32 request never
+holds a 4×4 request of any tile behind it at the port.
+
 The RDO store keeps two regions per tile. Region ready means the oldest region
 of the tile is in the store and next region ready means the one after it is.
 The quadtree's chroma reads the oldest region while the luma of the next
@@ -214,6 +221,62 @@ region into the region store.
 Chroma runs per final CU after its region is decided: two chroma passes per
 candidate (Cb and Cr), then two RDO requests, then the decision and the chroma
 commit.
+
+3.1 Pass scheduling
+-------------------
+
+Every tile has five pass requesters: the PU engines of the four luma levels
+and the chroma controller. The scheduler takes one pass per cycle into its
+output register when the predictor can accept it. It serves the chain class
+(0), RDO prediction passes (1), background RMD passes (2) and chroma passes (3)
+in that order, round-robin over tiles inside a class and smaller blocks first
+inside a tile. Inside the chain class the 4×4 passes of every tile go first,
+because the 4×4 loop is the longest chain of a tile. A burst of 8×8 passes
+keeps the predictor on its requester until its last pass and gives way only
+to 4×4 passes. A pass is eligible only while the reference slot it reads is
+captured, and the slots of a capture count as captured from the cycle of its
+done pulse.
+
+The grant is a register output, so no path runs from a requester through the
+scheduler and back in one cycle. A grant names the pass that the scheduler
+took in the cycle before, and in the cycle of the grant the requester already
+shows its next pass, or drops its request after its last one. A requester can
+therefore take a pass in every cycle. A PU engine offers its first pass in the
+cycle of its start, which is the cycle of the capture's done pulse.
+
+3.2 Chain timing
+----------------
+
+The quadtree and the scheduler add the following cycles to the 4×4 loop of a
+tile when no other tile competes for a resource. The passes of one PU follow
+each other on consecutive cycles when the predictor accepts them.
+
+======================================================  ======
+Step                                                    Cycles
+======================================================  ======
+references ready to first pass taken by the predictor   1
+shortlist to RDO request offered                        0
+last RDO response to commit offered                     1
+commit accepted to next open offered                    1
+======================================================  ======
+
+The quadtree monitor prints the median of every step of the loop in the
+throughput runs of ``make test-tb-long``, and the medians of these four steps
+equal the table.
+
+The walk opens the next 4×4 PU in the cycle after the commit, and a resolved
+node opens its next sibling two cycles after its commit or its split
+decision, without passing through the advance state. It takes the advance
+state instead when a stop rule may fire once the child's cost is added, which
+it tests against the room left under the parent's unsplit J, registered one
+cycle earlier. A stop rule that fires after a sibling has opened is taken
+when the sibling's capture is done, and the sibling's engines are cancelled,
+so decisions do not change.
+
+A node whose stop rule fires while a child is in flight waits until the
+cancelled child's jobs have drained. When the child has an RDO job in flight,
+that wait is the rest of the job's RDO latency, which sets the longest node
+resolution.
 
 4 RDO Datapath
 ==============
