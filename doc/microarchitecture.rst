@@ -218,19 +218,23 @@ commit.
 4 RDO Datapath
 ==============
 
-The RDO datapath has two in-order lanes. The small-TU lane takes luma 4×4
-and 8×8 and chroma 4×4 TUs, and the large-TU lane takes every larger TU.
-Requests share one port and are steered by size. A request waits at the
-port while its lane's two-entry queue is full, and holds back any request
-for the other lane behind it. Each lane ends in the
-inverse row transform, which issues one beat per cycle. Every beat
-reads its recon strip and the coefficient block of the same number together,
-so a lane delivers 16 recon samples and 16 levels per cycle. The lanes have
-separate result ports, and the quadtree accepts every beat, so neither lane
-ever waits on the other's results.
+The RDO datapath has two lanes. The small-TU lane takes luma 4×4 and 8×8
+and chroma 4×4 TUs, and the large-TU lane takes every larger TU. Requests
+share one port and are steered by size. A request waits at the port while
+its queue is full, and holds back any request for the other lane behind it.
+Inside the small lane every 4×4 TU, luma or chroma, takes the fast path of
+section 4.1 and every 8×8 TU takes the buffered stages. The large lane has
+the buffered stages only.
 
-Each lane holds a TU in three buffers between its stages, and every buffer
-is divided into slots of the lane's largest TU. The slot counts in the
+The buffered stages are in order and end in the inverse row transform,
+which issues one beat per cycle. Every beat reads its recon strip and the
+coefficient block of the same number together, so a lane delivers 16 recon
+samples and 16 levels per cycle. The lanes have separate result ports, and
+the quadtree accepts every beat, so neither lane ever waits on the other's
+results.
+
+The buffered stages hold a TU in three buffers between stages, and every
+buffer is divided into slots of the lane's largest TU. The slot counts in the
 following table let a lane run back-to-back TUs of its largest size at one
 beat per cycle, because a slot is held from its first write to its last read.
 
@@ -249,10 +253,10 @@ the load stage. Its regions are given per tile in the following table.
 ==========================  ======  ===============  ============================
 Region                      Lane    Words per tile   Word contents
 ==========================  ======  ===============  ============================
-luma 4×4 list entries       small   4                entries 2k and 2k + 1 in
+luma 4×4 list entries       fast    4                entries 2k and 2k + 1 in
                                                      samples 0 to 15 and 16 to 31
 luma 8×8 list entries       small   2 per entry      raster, 32 samples a word
-chroma 4×4 candidates       small   4                one candidate of one plane
+chroma 4×4 candidates       fast    4                one candidate of one plane
                                                      in samples 0 to 15
 luma 16×16 RDO slots        large   8 per slot       raster, 32 samples a word
 luma 32×32 RDO slots        large   32 per slot      raster, 32 samples a word
@@ -261,8 +265,8 @@ chroma 8×8 and 16×16        large   8 per candidate  raster, 32 samples a word
 
 A 4×4 RMD pass writes both of its list entries with one beat, so 4×4 passes
 are written at one per cycle. The word is always written whole, and the
-assertion ``a_quad_write_even`` checks that its list index is even. The load
-stage takes the half that the low bit of the request's prediction slot
+assertion ``a_quad_write_even`` checks that its list index is even. The fast
+path takes the half that the low bit of the request's prediction slot
 selects.
 
 A smaller TU that follows a larger one in the same lane waits until the
@@ -285,10 +289,58 @@ chroma              Cb and Cr, both candidates       the lane of the CU's size
 The chroma group is written by one lane at a time, because a tile decides
 chroma one CU at a time and every chroma TU of a CU has the same size.
 
-The lone 4×4 latency of the RDO datapath, measured by the RDO unit test
-``dr10`` (``make test-unit``), is 52 cycles from request to the last data
-beat and 56 cycles to the response. This alone is above the plan's budget of
-40 cycles for the whole 4×4 loop.
+4.1 4×4 fast path
+-----------------
+
+A 4×4 TU is a single beat, so the fast path (``dy_rdo_fast``) carries the
+whole block through every step at once, one step per pipeline register,
+with no buffer and no stall. It takes one job per cycle from its own
+two-entry queue. Each step is listed in the following table, counted in
+cycles after the job issues.
+
+=====  =====================================================================
+Cycle  Work
+=====  =====================================================================
+0      RDO store request, prediction buffer read
+1      prediction half, prediction share of the forward row transform
+2      original, forward row transform (DST for luma, DCT for chroma)
+3      forward column transform and 16-bit clip
+4      magnitude times the quantizer scale, plus the rounding offset
+5      shift by ``qbits``, level and sign
+6      dequantization and clip, level counts for the rate
+7      inverse column transform and clip, weighted rate sum with mode bits
+8      inverse row transform plus prediction, and the matching error,
+       λ partial products
+9      recon clip and the data beat, squared errors, λ term
+10     SSE and J, response
+=====  =====================================================================
+
+A job issues only when three conditions hold. The load of the buffered
+stages must be idle, because both share the lane's RDO store read
+(``orig_req``, fixed latency 2) and the prediction buffer read. The
+buffered stages' output sequencer must have no beat scheduled 9 cycles
+ahead and no response 10 cycles ahead. It knows every result of the next
+12 cycles from its slot stages, so the fast path reserves its two port
+cycles without a separate credit counter. A waiting 4×4 holds back the
+next load of the buffered stages, so a stream of 8×8 TUs delays it by at
+most the TUs already loaded. The buffered stages never wait for the fast
+path, and the assertions ``a_fast_read_alone``, ``a_fast_beat_alone`` and
+``a_fast_rsp_alone`` check that the shared read and the result ports carry
+one user per cycle.
+
+A 4×4 result can therefore overtake 8×8 TUs of the same lane, but only at
+TU boundaries: the 8×8 beats of one TU stay consecutive, and every TU's
+beats come before its response. The quadtree writes each beat into the held
+set that its tags select (tile, level or chroma plane, candidate, bank and
+epoch), and matches each response by its tags, so it needs no order between
+TUs. It does need a TU's beats before its response, because it commits the
+held edge samples after the decision.
+
+The lone 4×4 latency, measured by the RDO unit test ``dr10``
+(``make test-unit-rdo-8b`` and ``make test-unit-rdo-10b``), is 11 cycles
+from the request to the data beat and 12 cycles to the response, in both
+variants. The unit test ``quad_burst`` requests 96 4×4 TUs of all four tiles
+and both planes on consecutive cycles and receives one beat per cycle.
 
 5 Storage
 =========
@@ -442,7 +494,9 @@ The large lane's engines take vectors 0 and 1 from ``strip_i`` in the load
 cycle and vectors 2 and 3 from the strip register one cycle later. A strip
 occupies them for two cycles, so the large lane does not accept a 4-point
 transform, and the assertion ``a_size_in_range`` checks this. The dispatcher
-sends every 4×4 TU to the small lane.
+sends every 4×4 TU to the small lane, where the fast path takes it, so the
+small lane's instances now receive 8-point strips only. Their 4-point
+outputs and DST blocks are still built and carry no job.
 
 8.2 Constant multiplication
 ---------------------------
@@ -516,3 +570,48 @@ All eight instances                           2,711,551       1,466,236
 The raster sets use ``OutWidth`` 18 and the others 16. The matrix product
 held 16 × N general multipliers per instance, 2,560 in all, and the synthesis
 logs of the butterfly sets hold no multiplier cell.
+
+8.5 Fast-path passes
+--------------------
+
+Each transform pass of the 4×4 fast path is one ``dy_rdo_fast_xform``,
+which computes all 16 outputs of a 4×4 block in one cycle. Every output is a
+single adder tree over the shifted inputs, one term for each nonzero
+canonical signed digit of its matrix entries, plus an optional added term
+and the rounding constant. The shift and the clip follow the tree, and the
+result is registered. The DCT and the DST trees are both built, and the
+job's DST bit selects between their sums. A butterfly would put a
+carry-propagate adder ahead of the constant products, which leaves no room
+for the tree in the same cycle, so the fast path uses the direct form. The
+passes are listed in the following table.
+
+===============  ==============  ===================  ==========================  ==============  ====
+Pass             Instance        Input                Added term                  Shift           Clip
+===============  ==============  ===================  ==========================  ==============  ====
+prediction row   ``u_pred_row``  prediction           none, matrix negated        0               no
+forward row      ``u_row``       original             prediction row result       BitDepth − 7    no
+forward column   ``u_col``       row results          none                        8               yes
+inverse column   ``u_inv_col``   dequantized levels   none                        7               yes
+inverse row      ``u_inv_row``   column results       prediction × 2^(20−BD)      20 − BitDepth   no
+error row        ``u_inv_diff``  column results,      residual × 2^(20−BD)        20 − BitDepth   no
+                                 matrix negated
+===============  ==============  ===================  ==========================  ==============  ====
+
+The forward row pass equals the transform of ``orig − pred``, because the
+prediction's share is subtracted before the rounding. The inverse row pass
+gives ``pred + r′`` directly, because adding a multiple of the divisor
+commutes with the floored shift. The error pass gives ``orig − pred − r′``
+with the rounding constant 2^(s−1) − 1, because the floor of a negated
+quotient is the negated ceiling. The recon step then only clips. A sample
+clipped to 0 has the error ``orig``, and one clipped to the maximum has the
+error ``orig − max``, whose square equals that of the bitwise inverse of
+``orig``. The squares therefore follow a select with no subtraction.
+
+Quantization uses ``|C| = (C XOR s) + s`` for the sign ``s``, and the
+``+ s`` joins the product sum as a second copy of the scale. Dequantization
+multiplies the level by ``levelScale << max(u − b, 0)`` and shifts right by
+``max(b − u, 0)`` with its rounding constant, where ``u = qP / 6 + 4`` and
+``b`` is the dequantization ``bdShift``. This equals the specification's
+form, because the rounding constant cannot change the result when
+``u ≥ b``.
+

@@ -58,6 +58,7 @@ module dy_rdo_lane
   localparam int unsigned SideWordWidth = 2 * LaneSamples * BitDepth;
   localparam int unsigned PredWordWidth = PredSamples * BitDepth;
   localparam int unsigned BlockWidth = BlkSize * CoefWidth;
+  localparam int unsigned PlanDepth = FastRspDelay + 1;
 
   // ===========================================================================
   // Prediction buffer map
@@ -127,6 +128,8 @@ module dy_rdo_lane
   logic                           pred_re;
   pred_addr_t                     pred_raddr;
   logic       [PredWordWidth-1:0] pred_rdata;
+  logic                           load_pred_re;
+  pred_addr_t                     load_pred_raddr;
 
   always_comb begin
     pred_wr_hit = pred_slot_base(pred_wr_i.kind, pred_wr_i.level, pred_wr_i.plane, pred_wr_i.tile,
@@ -150,6 +153,103 @@ module dy_rdo_lane
   );
 
   // ===========================================================================
+  // 4x4 fast path
+  // ===========================================================================
+
+  // Small-lane 4x4 TUs take the fast path, every other TU the buffered stages
+  logic                     to_fast;
+  logic                     slow_req_ready;
+  logic                     fast_req_ready;
+  logic                     fast_pending;
+  logic                     fast_issue;
+  // Only the tags and prediction slot of the issued job are read here
+  /* verilator lint_off UNUSEDSIGNAL */
+  dy_rdo_job_t              fast_job;
+  /* verilator lint_on UNUSEDSIGNAL */
+  pred_addr_t               fast_base;
+  logic                     fast_base_hit;
+  logic                     load_orig_valid;
+  dy_rdo_orig_req_t         load_orig_req;
+  logic                     slow_data_valid;
+  dy_rdo_data_t             slow_data;
+  logic                     slow_rsp_valid;
+  dy_rdo_rsp_t              slow_rsp;
+  logic                     fast_data_valid;
+  dy_rdo_data_t             fast_data;
+  logic                     fast_rsp_valid;
+  dy_rdo_rsp_t              fast_rsp;
+  // The large lane has no fast path to read the schedule
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic     [PlanDepth-1:0] beat_plan;
+  logic     [PlanDepth-1:0] rsp_plan;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign to_fast     = !LargeLane && req_i.log2n == 4'd2;
+  assign req_ready_o = to_fast ? fast_req_ready : slow_req_ready;
+
+  always_comb begin
+    fast_base_hit = pred_slot_base(
+      (fast_job.req.plane == PlaneY) ? PassRmd : PassChroma,
+      Level4,
+      fast_job.req.plane,
+      fast_job.req.tile,
+      fast_job.req.pred_slot,
+      fast_base
+    );
+  end
+
+  if (!LargeLane) begin : gen_fast
+    dy_rdo_fast #(
+        .Cfg(Cfg)
+    ) u_fast (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .weights_i    (weights_i),
+        .req_valid_i  (req_valid_i && to_fast),
+        .req_ready_o  (fast_req_ready),
+        .req_i        (req_i),
+        .pending_o    (fast_pending),
+        .shared_busy_i(load_orig_valid),
+        .beat_taken_i (beat_plan[FastBeatDelay]),
+        .rsp_taken_i  (rsp_plan[FastRspDelay]),
+        .issue_o      (fast_issue),
+        .issue_job_o  (fast_job),
+        .pred_rdata_i (pred_rdata),
+        .orig_rsp_i   (orig_rsp_i),
+        .data_valid_o (fast_data_valid),
+        .data_o       (fast_data),
+        .rsp_valid_o  (fast_rsp_valid),
+        .rsp_o        (fast_rsp)
+    );
+  end else begin : gen_no_fast
+    assign fast_req_ready  = 1'b0;
+    assign fast_pending    = 1'b0;
+    assign fast_issue      = 1'b0;
+    assign fast_job        = '0;
+    assign fast_data_valid = 1'b0;
+    assign fast_data       = '0;
+    assign fast_rsp_valid  = 1'b0;
+    assign fast_rsp        = '0;
+  end
+
+  // The buffered stages read only while their load is busy, and the fast
+  // path issues only outside those cycles
+  assign pred_re          = load_pred_re || fast_issue;
+  assign pred_raddr       = fast_issue ? fast_base : load_pred_raddr;
+  assign orig_req_valid_o = load_orig_valid || fast_issue;
+  assign orig_req_o       = fast_issue ? dy_rdo_orig_req_t'{
+          tile: fast_job.req.tile,
+          plane: fast_job.req.plane,
+          x4: fast_job.req.x4,
+          y4: fast_job.req.y4
+      } : load_orig_req;
+
+  assign data_valid_o = slow_data_valid || fast_data_valid;
+  assign data_o       = fast_data_valid ? fast_data : slow_data;
+  assign rsp_valid_o  = slow_rsp_valid || fast_rsp_valid;
+  assign rsp_o        = fast_rsp_valid ? fast_rsp : slow_rsp;
+
+  // ===========================================================================
   // Request queue and buffer ownership
   // ===========================================================================
 
@@ -167,8 +267,8 @@ module dy_rdo_lane
   ) u_req_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (req_valid_i),
-      .in_ready_o (req_ready_o),
+      .in_valid_i (req_valid_i && !to_fast),
+      .in_ready_o (slow_req_ready),
       .in_data_i  (req_i),
       .out_valid_o(job_valid),
       .out_ready_i(load_start),
@@ -236,8 +336,10 @@ module dy_rdo_lane
     return (32'(slot) == T2Slots - 1) ? '0 : slot + 1'b1;
   endfunction
 
+  // A waiting 4x4 holds back the next load, so that it finds the shared
+  // reads free
   assign load_start = job_valid && load_ready && !t1_busy_q[t1_wr_q] &&
-                      (side_count_q < SideSlotWidth'(SideSlots));
+                      (side_count_q < SideSlotWidth'(SideSlots)) && !fast_pending;
   logic t1_ready;
   logic t2_ready;
 
@@ -415,11 +517,11 @@ module dy_rdo_lane
       .slot_i          (t1_wr_q),
       .pred_base_i     (load_base),
       .pred_upper_i    (load_upper),
-      .pred_re_o       (pred_re),
-      .pred_raddr_o    (pred_raddr),
+      .pred_re_o       (load_pred_re),
+      .pred_raddr_o    (load_pred_raddr),
       .pred_rdata_i    (pred_rdata),
-      .orig_req_valid_o(orig_req_valid_o),
-      .orig_req_o      (orig_req_o),
+      .orig_req_valid_o(load_orig_valid),
+      .orig_req_o      (load_orig_req),
       .orig_rsp_i      (orig_rsp_i),
       .t1_we_o         (t1_we),
       .t1_waddr_o      (t1_waddr),
@@ -476,7 +578,8 @@ module dy_rdo_lane
       .MaxLog2n  (MaxLog2n),
       .SideDepth (SideDepth),
       .T2Slots   (T2Slots),
-      .NumEntries(OutEntries)
+      .NumEntries(OutEntries),
+      .PlanDepth (PlanDepth)
   ) u_out (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -497,10 +600,12 @@ module dy_rdo_lane
       .coef_rdata_i    (coef_rdata),
       .half_free_o     (half_free),
       .half_free_half_o(half_free_half),
-      .data_valid_o    (data_valid_o),
-      .data_o          (data_o),
-      .rsp_valid_o     (rsp_valid_o),
-      .rsp_o           (rsp_o)
+      .data_valid_o    (slow_data_valid),
+      .data_o          (slow_data),
+      .rsp_valid_o     (slow_rsp_valid),
+      .rsp_o           (slow_rsp),
+      .beat_plan_o     (beat_plan),
+      .rsp_plan_o      (rsp_plan)
   );
 
 `ifndef SYNTHESIS
@@ -524,6 +629,17 @@ module dy_rdo_lane
                                        pred_wr_valid_i && pred_wr_i.kind == PassRmd &&
                                        pred_wr_i.level == Level4 |->
                                        !pred_wr_i.cand[0] && pred_wr_i.beat == '0);
+  a_fast_read_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fast_issue |-> !load_orig_valid);
+  a_fast_pred_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fast_issue |-> fast_base_hit);
+  a_fast_beat_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(fast_data_valid && slow_data_valid));
+  a_fast_rsp_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(fast_rsp_valid && slow_rsp_valid));
+  a_slow_not_quad :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                                       load_start |-> LargeLane || job_head.log2n == 4'd3);
   a_pair_write_quad :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                                        pred_wr_valid_i && pred_wr_i.pair |->

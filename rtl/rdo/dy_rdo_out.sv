@@ -11,6 +11,7 @@ module dy_rdo_out
     parameter  int unsigned SideDepth     = 64,
     parameter  int unsigned T2Slots       = 2,
     parameter  int unsigned NumEntries    = 8,
+    parameter  int unsigned PlanDepth     = 1,
     localparam int unsigned BitDepth      = Cfg.BitDepth,
     localparam int unsigned MaxN          = 1 << MaxLog2n,
     localparam int unsigned MaxBlocks     = MaxN / 4,
@@ -48,7 +49,11 @@ module dy_rdo_out
     output dy_rdo_data_t data_o,
 
     output logic        rsp_valid_o,
-    output dy_rdo_rsp_t rsp_o
+    output dy_rdo_rsp_t rsp_o,
+
+    // Beats and responses already scheduled, bit j for j cycles from now
+    output logic [PlanDepth-1:0] beat_plan_o,
+    output logic [PlanDepth-1:0] rsp_plan_o
 );
 
   localparam int unsigned IndexWidth = (MaxBlocks > 1) ? $clog2(MaxBlocks) : 1;
@@ -511,6 +516,21 @@ module dy_rdo_out
   assign data_entry = push_slot.entry;
 
   assign rsp_push = rsp_valid_o;
+
+  // ===========================================================================
+  // Port schedule
+  // ===========================================================================
+
+  // A TU starting now issues its first slot next cycle, so the slot stages
+  // hold every beat and response of the next PushDelay cycles
+  for (genvar ahead = 0; ahead < PlanDepth; ahead++) begin : gen_plan
+    assign beat_plan_o[ahead] = slot_q[PushDelay-1-ahead].valid;
+    assign rsp_plan_o[ahead]  = slot_q[PushDelay+3-ahead].valid && slot_q[PushDelay+3-ahead].last;
+  end
+
+  if (PlanDepth > PushDelay) begin : gen_plan_check
+    $error("dy_rdo_out: the port schedule reaches %0d cycles ahead", PushDelay);
+  end
 
 `ifndef SYNTHESIS
   a_start_when_ready :

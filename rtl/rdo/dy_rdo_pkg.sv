@@ -260,4 +260,8 @@ package dy_rdo_pkg;
   localparam int unsigned QuantLatency = 4;
   localparam int unsigned DequantLatency = 4;
 
+  // Issue of a 4x4 TU to its data beat and response at the lane ports
+  localparam int unsigned FastBeatDelay = 9;
+  localparam int unsigned FastRspDelay = 10;
+
 endpackage

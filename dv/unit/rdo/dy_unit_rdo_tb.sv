@@ -18,6 +18,7 @@ module dy_unit_rdo_tb;
   localparam int OrigLatency = 2;
   localparam int Watchdog = 20000;
   localparam int Dr10Margin = 8;
+  localparam int Dr10Limit = 12;  // lone 4x4, request to data beat and response
 
   logic clk;
   logic rst_n;
@@ -563,6 +564,10 @@ module dy_unit_rdo_tb;
       alone = lane_latency[0][0];
       $display("dr10: 4x4 alone, last beat after %0d cycles, response after %0d cycles",
                beat_latency[0][0], alone);
+      if (beat_latency[0][0] > Dr10Limit || alone > Dr10Limit) begin
+        fail($sformatf("4x4 alone took %0d cycles to its beat and %0d to its response, limit %0d",
+                       beat_latency[0][0], alone, Dr10Limit));
+      end
 
       lane_latency[0].delete();
       issue(dy_tile_t'((round + 1) % 4), PlaneY, 32, 30, 200, 1'b0, 2'd1, accepted);
@@ -697,6 +702,140 @@ module dy_unit_rdo_tb;
     end
   endtask
 
+  // Luma 4x4 TUs of every tile and list entry, and chroma 4x4 TUs of every
+  // tile, plane and candidate, requested on consecutive cycles. The small
+  // lane must deliver at least one 4x4 every two cycles.
+  task automatic quad_burst();
+    expect_t         batch    [$];
+    expect_t         entry;
+    longint unsigned accepted;
+    longint unsigned first_accept;
+    int              qp_prime;
+    int              tiles    [$];
+    int              pairs    [$];
+    int              span;
+    for (int round = 0; round < 8; round++) begin
+      batch.delete();
+      tiles.delete();
+      pairs.delete();
+      qp_prime  = $urandom_range(51 + QpBdOffset);
+      hold_quad = 1'b1;
+      for (int t = 0; t < NumTiles; t++) begin
+        for (int pair = 0; pair < MaxCand / 2; pair++) begin
+          tiles.push_back(t);
+          pairs.push_back(pair);
+          for (int h = 0; h < 2; h++) begin
+            prepare(dy_tile_t'(t), PlaneY, 4, 8 * pair + 4 * h, 4 * (round % 16), qp_prime,
+                    $urandom_range(1 << BitDepth), dy_cand_idx_t'(2 * pair + h), 1'(h),
+                    dy_epoch_t'(round), entry);
+            batch.push_back(entry);
+          end
+        end
+        for (int c = 0; c < 4; c++) begin
+          prepare(dy_tile_t'(t), c < 2 ? PlaneCb : PlaneCr, 4, 4 * c, 4 * (round % 8), qp_prime,
+                  $urandom_range(1 << BitDepth), dy_cand_idx_t'(c % 2), 1'(c % 2),
+                  dy_epoch_t'(round), entry);
+          batch.push_back(entry);
+        end
+      end
+      hold_quad = 1'b0;
+      write_quads(tiles, pairs);
+      batch.shuffle();
+      lane_beats = '{0, 0};
+      foreach (batch[i]) begin
+        send(batch[i], accepted);
+        if (i == 0) first_accept = accepted;
+      end
+      req_valid <= 1'b0;
+      drain();
+      span = int'(lane_last[0] - lane_first[0]) + 1;
+      $display("quad_burst: %0d TUs requested over %0d cycles, %0d beats over %0d cycles",
+               batch.size(), int'(accepted - first_accept) + 1, lane_beats[0], span);
+      if (lane_beats[0] != batch.size() || span > 2 * batch.size() - 1) begin
+        fail($sformatf("%0d 4x4 TUs gave %0d beats over %0d cycles", batch.size(), lane_beats[0],
+                       span));
+      end
+    end
+  endtask
+
+  // One mixed batch for the small lane: per tile two luma 4x4 of one list
+  // pair, two luma 8x8 and two chroma 4x4, in random order
+  task automatic small_batch(int round, int first_tile, int num_tiles, output expect_t batch[$]);
+    expect_t entry;
+    int      qp_prime;
+    int      tiles    [$];
+    int      pairs    [$];
+    int      pair;
+    int      cand8;
+    int      cand_c;
+    batch.delete();
+    hold_quad = 1'b1;
+    for (int t = first_tile; t < first_tile + num_tiles; t++) begin
+      qp_prime = $urandom_range(51 + QpBdOffset);
+      pair     = $urandom_range(MaxCand / 2 - 1);
+      cand8    = $urandom_range(MaxCand - 2);
+      cand_c   = $urandom_range(1);
+      tiles.push_back(t);
+      pairs.push_back(pair);
+      for (int h = 0; h < 2; h++) begin
+        prepare(dy_tile_t'(t), PlaneY, 4, 8 * $urandom_range(7) + 4 * h, 4 * h, qp_prime,
+                $urandom_range(1 << BitDepth), dy_cand_idx_t'(2 * pair + h), 1'(h),
+                dy_epoch_t'(round), entry);
+        batch.push_back(entry);
+        prepare(dy_tile_t'(t), PlaneY, 8, 8 * $urandom_range(7), 16 + 8 * h, qp_prime,
+                $urandom_range(1 << BitDepth), dy_cand_idx_t'(cand8 + h), 1'(h),
+                dy_epoch_t'(round), entry);
+        batch.push_back(entry);
+        prepare(dy_tile_t'(t), h == 0 ? PlaneCb : PlaneCr, 4, 4 * $urandom_range(7),
+                4 * $urandom_range(7), qp_prime, $urandom_range(1 << BitDepth),
+                dy_cand_idx_t'(cand_c), 1'(cand_c), dy_epoch_t'(round), entry);
+        batch.push_back(entry);
+      end
+    end
+    hold_quad = 1'b0;
+    write_quads(tiles, pairs);
+    batch.shuffle();
+  endtask
+
+  // 4x4 TUs of both planes interleaved with luma 8x8 TUs in the small lane,
+  // requested back to back
+  task automatic small_mix();
+    expect_t         batch    [$];
+    longint unsigned accepted;
+    for (int round = 0; round < 24; round++) begin
+      small_batch(round, 0, NumTiles, batch);
+      foreach (batch[i]) send(batch[i], accepted);
+      req_valid <= 1'b0;
+      drain();
+    end
+  endtask
+
+  // Reset while a mixed batch of two tiles is in flight, then a batch of the
+  // other two tiles, prepared ahead and requested from the first cycle after
+  // reset. Nothing of the first batch may come out after the reset.
+  task automatic reset_mid();
+    expect_t         batch    [$];
+    expect_t         after    [$];
+    longint unsigned accepted;
+    int              first;
+    for (int round = 0; round < 16; round++) begin
+      first = 2 * (round % 2);
+      small_batch(round, 2 - first, 2, after);
+      small_batch(round, first, 2, batch);
+      foreach (batch[i]) send(batch[i], accepted);
+      req_valid <= 1'b0;
+      repeat ($urandom_range(24)) @(posedge clk);
+      $display("reset_mid: reset with %0d TUs in flight", pending.size());
+      rst_n <= 1'b0;
+      repeat (3) @(posedge clk);
+      pending.delete();
+      rst_n <= 1'b1;
+      foreach (after[i]) send(after[i], accepted);
+      req_valid <= 1'b0;
+      drain();
+    end
+  endtask
+
   initial begin
     string test;
     int    seed;
@@ -743,6 +882,9 @@ module dy_unit_rdo_tb;
       "full_rate":            full_rate();
       "behind":               behind();
       "quad_pair":            quad_pair();
+      "quad_burst":           quad_burst();
+      "small_mix":            small_mix();
+      "reset_mid":            reset_mid();
       default:                fail({"unknown test ", test});
     endcase
 
