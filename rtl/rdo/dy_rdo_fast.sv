@@ -54,24 +54,24 @@ module dy_rdo_fast
   typedef logic [BlkSize-1:0][CoefWidth-1:0] block_t;
 
   typedef struct packed {
-    dy_rdo_job_t job;
-    logic        upper;
-    logic [14:0] quant_scale;
-    logic [4:0]  qbits;
+    dy_rdo_job_t            job;
+    logic                   upper;
+    logic [14:0]            quant_scale;
+    logic [4:0]             qbits;
     logic [ScaledWidth-1:0] offset;
-    logic [13:0] dequant_scale;
-    logic [1:0]  dequant_shift;
+    logic [13:0]            dequant_scale;
+    logic [1:0]             dequant_shift;
   } stage_t;
 
   // ===========================================================================
   // Request queue and issue
   // ===========================================================================
 
-  logic        head_valid;
-  dy_rdo_job_t head;
-  logic [1:0]  req_count;
-  logic        issue;
-  stage_t      issue_stage;
+  logic              head_valid;
+  dy_rdo_job_t       head;
+  logic        [1:0] req_count;
+  logic              issue;
+  stage_t            issue_stage;
 
   dy_fifo #(
       .data_t(dy_rdo_job_t),
@@ -100,14 +100,14 @@ module dy_rdo_fast
     int qp_div;
     int qp_mod;
     int up_shift;
-    qp_div                    = int'(QpDiv6[head.req.qp_prime]);
-    qp_mod                    = int'(QpMod6[head.req.qp_prime]);
-    up_shift                  = qp_div + 4 - int'(DequantShift);
-    issue_stage.job           = head;
-    issue_stage.upper         = (head.req.plane == PlaneY) && head.req.pred_slot[0];
-    issue_stage.quant_scale   = QuantScale[qp_mod];
-    issue_stage.qbits         = 5'(27 - int'(BitDepth) + qp_div);
-    issue_stage.offset        = ScaledWidth'(171) << (27 - int'(BitDepth) + qp_div - 9);
+    qp_div = int'(QpDiv6[head.req.qp_prime]);
+    qp_mod = int'(QpMod6[head.req.qp_prime]);
+    up_shift = qp_div + 4 - int'(DequantShift);
+    issue_stage.job = head;
+    issue_stage.upper = (head.req.plane == PlaneY) && head.req.pred_slot[0];
+    issue_stage.quant_scale = QuantScale[qp_mod];
+    issue_stage.qbits = 5'(27 - int'(BitDepth) + qp_div);
+    issue_stage.offset = ScaledWidth'(171) << (27 - int'(BitDepth) + qp_div - 9);
     issue_stage.dequant_scale = (up_shift > 0) ? 14'(LevelScale[qp_mod]) << up_shift :
                                                  14'(LevelScale[qp_mod]);
     issue_stage.dequant_shift = (up_shift < 0) ? 2'(-up_shift) : 2'd0;
@@ -140,14 +140,14 @@ module dy_rdo_fast
   // Stage 1: prediction and its row products
   // ===========================================================================
 
-  samples_t                                        pred;
-  logic     [BlkSize-1:0][  SampleBits-1:0]        pred_wide;
-  logic     [BlkSize-1:0][PartialWidth-1:0]        pred_partial_q;
-  samples_t                                        pred_q         [2:8];
+  samples_t                                 pred;
+  logic     [BlkSize-1:0][  SampleBits-1:0] pred_wide;
+  logic     [BlkSize-1:0][PartialWidth-1:0] pred_partial_q;
+  samples_t                                 pred_q         [2:8];
 
   always_comb begin
     for (int idx = 0; idx < BlkSize; idx++) begin
-      pred[idx] = pred_rdata_i[((stage_q[1].upper ? 16 : 0)+idx)*BitDepth+:BitDepth];
+      pred[idx] = pred_rdata_i[((stage_q[1].upper?16 : 0)+idx)*BitDepth+:BitDepth];
       pred_wide[idx] = {1'b0, pred[idx]};
     end
   end
@@ -176,12 +176,12 @@ module dy_rdo_fast
   // Stage 2: original and forward row transform
   // ===========================================================================
 
-  samples_t                                    orig;
-  logic     [BlkSize-1:0][SampleBits-1:0]      orig_wide;
-  logic     [BlkSize-1:0][SampleBits-1:0]      resid;
-  block_t                                      row_q;
-  samples_t                                    orig_q   [3:9];
-  logic     [BlkSize-1:0][SampleBits-1:0]      resid_q  [3:8];
+  samples_t                               orig;
+  logic     [BlkSize-1:0][SampleBits-1:0] orig_wide;
+  logic     [BlkSize-1:0][SampleBits-1:0] resid;
+  block_t                                 row_q;
+  samples_t                               orig_q    [3:9];
+  logic     [BlkSize-1:0][SampleBits-1:0] resid_q   [3:8];
 
   always_comb begin
     for (int idx = 0; idx < BlkSize; idx++) begin
@@ -237,9 +237,9 @@ module dy_rdo_fast
   // Stages 4 and 5: quantization
   // ===========================================================================
 
-  logic [BlkSize-1:0][ScaledWidth-1:0] scaled_q;
-  logic [BlkSize-1:0]                  negative_q;
-  block_t                              level_q;
+  logic   [BlkSize-1:0][ScaledWidth-1:0] scaled_q;
+  logic   [BlkSize-1:0]                  negative_q;
+  block_t                                level_q;
 
   // The magnitude is the inverted value plus one, and the one joins the sum
   // as a second copy of the scale, so the stage keeps a single adder
@@ -270,7 +270,7 @@ module dy_rdo_fast
   // ===========================================================================
 
   block_t dequant_q;
-  block_t scan_q     [7:9];
+  block_t scan_q    [7:9];
 
   always_ff @(posedge clk_i) begin
     for (int idx = 0; idx < BlkSize; idx++) begin
@@ -385,7 +385,7 @@ module dy_rdo_fast
   // Stage 9: reconstruction and squared error
   // ===========================================================================
 
-  samples_t                                 recon;
+  samples_t                                recon;
   logic     [BlkSize-1:0][SquareWidth-1:0] square_q;
 
   // A clipped sample has error orig or orig - max, whose square is that of
@@ -492,8 +492,7 @@ module dy_rdo_fast
 
 `ifndef SYNTHESIS
   a_fast_size :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                                       req_valid_i |-> req_i.log2n == 4'd2);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_valid_i |-> req_i.log2n == 4'd2);
   a_fast_dst_luma :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                                        req_valid_i |-> req_i.dst == (req_i.req.plane == PlaneY));

@@ -22,9 +22,9 @@ module dy_rdo_fast_rate
     input dy_lambda_t lambda_i,
 
     // Bits after stage 2, lambda term after stage 4
-    output dy_bits_t             bits_o,
-    output logic                 cbf_o,
-    output logic [CostWidth-1:0] lambda_term_o
+    output dy_bits_t                 bits_o,
+    output logic                     cbf_o,
+    output logic     [CostWidth-1:0] lambda_term_o
 );
 
   localparam int unsigned CountWidth = 5;
@@ -59,7 +59,7 @@ module dy_rdo_fast_rate
     last_length = '0;
     for (int idx = 0; idx < BlkSize; idx++) begin
       logic [CoefWidth-1:0] magnitude;
-      logic [3:0]           position;
+      logic [          3:0] position;
       magnitude = level_i[idx][CoefWidth-1] ? -level_i[idx] : level_i[idx];
       position  = 4'(ScanInv[2][scan_idx_i][idx]);
       if (magnitude != '0) begin
@@ -89,10 +89,10 @@ module dy_rdo_fast_rate
 
   // The bit length of the largest scan position equals the largest bit length,
   // so the last position needs no priority search
-  logic                 any;
-  logic [SumWidth-1:0]  sum;
-  dy_bits_t             bits_q;
-  logic                 cbf_q;
+  logic                    any;
+  logic     [SumWidth-1:0] sum;
+  dy_bits_t                bits_q;
+  logic                    cbf_q;
 
   assign any = (nonzero_q != '0);
 

@@ -6,19 +6,19 @@ module dy_rdo_fast_xform
   import dy_pkg::*;
   import dy_rdo_pkg::*;
 #(
-    parameter  bit          Inverse  = 1'b0,
-    parameter  bit          Vertical = 1'b0,
-    parameter  bit          Negate   = 1'b0,
-    parameter  int unsigned InWidth  = 16,
-    parameter  int unsigned AddWidth = 1,
-    parameter  int unsigned OutWidth = 16,
-    parameter  int unsigned Shift    = 1,
-    parameter  int unsigned Round    = 0,
-    parameter  bit          Clip     = 1'b0
+    parameter bit          Inverse  = 1'b0,
+    parameter bit          Vertical = 1'b0,
+    parameter bit          Negate   = 1'b0,
+    parameter int unsigned InWidth  = 16,
+    parameter int unsigned AddWidth = 1,
+    parameter int unsigned OutWidth = 16,
+    parameter int unsigned Shift    = 1,
+    parameter int unsigned Round    = 0,
+    parameter bit          Clip     = 1'b0
 ) (
     input logic clk_i,
 
-    input logic                              dst_i,
+    input logic                             dst_i,
     input logic [BlkSize-1:0][ InWidth-1:0] x_i,
     input logic [BlkSize-1:0][AddWidth-1:0] add_i,
 

@@ -157,31 +157,31 @@ module dy_rdo_lane
   // ===========================================================================
 
   // Small-lane 4x4 TUs take the fast path, every other TU the buffered stages
-  logic                     to_fast;
-  logic                     slow_req_ready;
-  logic                     fast_req_ready;
-  logic                     fast_pending;
-  logic                     fast_issue;
+  logic                             to_fast;
+  logic                             slow_req_ready;
+  logic                             fast_req_ready;
+  logic                             fast_pending;
+  logic                             fast_issue;
   // Only the tags and prediction slot of the issued job are read here
   /* verilator lint_off UNUSEDSIGNAL */
-  dy_rdo_job_t              fast_job;
+  dy_rdo_job_t                      fast_job;
   /* verilator lint_on UNUSEDSIGNAL */
-  pred_addr_t               fast_base;
-  logic                     fast_base_hit;
-  logic                     load_orig_valid;
-  dy_rdo_orig_req_t         load_orig_req;
-  logic                     slow_data_valid;
-  dy_rdo_data_t             slow_data;
-  logic                     slow_rsp_valid;
-  dy_rdo_rsp_t              slow_rsp;
-  logic                     fast_data_valid;
-  dy_rdo_data_t             fast_data;
-  logic                     fast_rsp_valid;
-  dy_rdo_rsp_t              fast_rsp;
+  pred_addr_t                       fast_base;
+  logic                             fast_base_hit;
+  logic                             load_orig_valid;
+  dy_rdo_orig_req_t                 load_orig_req;
+  logic                             slow_data_valid;
+  dy_rdo_data_t                     slow_data;
+  logic                             slow_rsp_valid;
+  dy_rdo_rsp_t                      slow_rsp;
+  logic                             fast_data_valid;
+  dy_rdo_data_t                     fast_data;
+  logic                             fast_rsp_valid;
+  dy_rdo_rsp_t                      fast_rsp;
   // The large lane has no fast path to read the schedule
   /* verilator lint_off UNUSEDSIGNAL */
-  logic     [PlanDepth-1:0] beat_plan;
-  logic     [PlanDepth-1:0] rsp_plan;
+  logic             [PlanDepth-1:0] beat_plan;
+  logic             [PlanDepth-1:0] rsp_plan;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign to_fast     = !LargeLane && req_i.log2n == 4'd2;
@@ -234,20 +234,23 @@ module dy_rdo_lane
 
   // The buffered stages read only while their load is busy, and the fast
   // path issues only outside those cycles
-  assign pred_re          = load_pred_re || fast_issue;
-  assign pred_raddr       = fast_issue ? fast_base : load_pred_raddr;
+  assign pred_re = load_pred_re || fast_issue;
+  assign pred_raddr = fast_issue ? fast_base : load_pred_raddr;
   assign orig_req_valid_o = load_orig_valid || fast_issue;
-  assign orig_req_o       = fast_issue ? dy_rdo_orig_req_t'{
-          tile: fast_job.req.tile,
-          plane: fast_job.req.plane,
-          x4: fast_job.req.x4,
-          y4: fast_job.req.y4
-      } : load_orig_req;
+  always_comb begin
+    orig_req_o = load_orig_req;
+    if (fast_issue) begin
+      orig_req_o.tile  = fast_job.req.tile;
+      orig_req_o.plane = fast_job.req.plane;
+      orig_req_o.x4    = fast_job.req.x4;
+      orig_req_o.y4    = fast_job.req.y4;
+    end
+  end
 
   assign data_valid_o = slow_data_valid || fast_data_valid;
-  assign data_o       = fast_data_valid ? fast_data : slow_data;
-  assign rsp_valid_o  = slow_rsp_valid || fast_rsp_valid;
-  assign rsp_o        = fast_rsp_valid ? fast_rsp : slow_rsp;
+  assign data_o = fast_data_valid ? fast_data : slow_data;
+  assign rsp_valid_o = slow_rsp_valid || fast_rsp_valid;
+  assign rsp_o = fast_rsp_valid ? fast_rsp : slow_rsp;
 
   // ===========================================================================
   // Request queue and buffer ownership
