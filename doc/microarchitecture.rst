@@ -248,7 +248,7 @@ prediction and original (side)       20             5
 
 Each lane also has one prediction buffer (``dy_ram_1r1w``) of 32-sample
 words, filled by the predictor's write beats and read one word per cycle by
-the load stage. Its regions are given per tile in the following table.
+the load stage or the fast path. Its regions are given per tile in the following table.
 
 ==========================  ======  ===============  ============================
 Region                      Lane    Words per tile   Word contents
@@ -269,7 +269,7 @@ assertion ``a_quad_write_even`` checks that its list index is even. The fast
 path takes the half that the low bit of the request's prediction slot
 selects.
 
-A smaller TU that follows a larger one in the same lane waits until the
+In the buffered stages, a smaller TU that follows a larger one waits until the
 inverse row transform has drained the previous strip. The wait is the
 difference of the two sizes in 4-sample blocks (twice that in the column
 stage).
@@ -329,7 +329,7 @@ path, and the assertions ``a_fast_read_alone``, ``a_fast_beat_alone`` and
 one user per cycle.
 
 A 4×4 result can therefore overtake 8×8 TUs of the same lane, but only at
-TU boundaries: the 8×8 beats of one TU stay consecutive, and every TU's
+TU boundaries. The beats of one 8×8 TU stay consecutive, and every TU's
 beats come before its response. The quadtree writes each beat into the held
 set that its tags select (tile, level or chroma plane, candidate, bank and
 epoch), and matches each response by its tags, so it needs no order between
@@ -339,8 +339,9 @@ held edge samples after the decision.
 The lone 4×4 latency, measured by the RDO unit test ``dr10``
 (``make test-unit-rdo-8b`` and ``make test-unit-rdo-10b``), is 11 cycles
 from the request to the data beat and 12 cycles to the response, in both
-variants. The unit test ``quad_burst`` requests 96 4×4 TUs of all four tiles
-and both planes on consecutive cycles and receives one beat per cycle.
+variants. The unit test ``quad_burst`` requests 40 4×4 TUs of all four tiles
+and all three planes on consecutive cycles, in eight rounds, and receives
+their 40 beats in 40 consecutive cycles.
 
 5 Storage
 =========
