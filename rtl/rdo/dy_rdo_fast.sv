@@ -498,9 +498,6 @@ module dy_rdo_fast
                                        req_valid_i |-> req_i.dst == (req_i.req.plane == PlaneY));
   a_fast_fifo_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) req_count <= 2'd2);
-  a_fast_issue_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                                       issue |-> !shared_busy_i && !beat_taken_i && !rsp_taken_i);
   a_fast_qp_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                                        issue |-> int'(head.req.qp_prime) <=

@@ -797,14 +797,23 @@ module dy_unit_rdo_tb;
     batch.shuffle();
   endtask
 
-  // 4x4 TUs of both planes interleaved with luma 8x8 TUs in the small lane,
-  // requested back to back
+  // 4x4 TUs of both planes interleaved with luma 8x8 TUs in the small lane.
+  // Even rounds request them back to back. Odd rounds request the 8x8 TUs
+  // first and every TU after a random pause, so that 4x4 TUs issue while
+  // 8x8 beats and responses are due at the ports.
   task automatic small_mix();
     expect_t         batch    [$];
     longint unsigned accepted;
-    for (int round = 0; round < 24; round++) begin
+    for (int round = 0; round < 48; round++) begin
       small_batch(round, 0, NumTiles, batch);
-      foreach (batch[i]) send(batch[i], accepted);
+      if (round % 2 == 1) batch.rsort(tu) with (tu.n);
+      foreach (batch[i]) begin
+        send(batch[i], accepted);
+        if (round % 2 == 1) begin
+          req_valid <= 1'b0;
+          repeat ($urandom_range(6)) @(posedge clk);
+        end
+      end
       req_valid <= 1'b0;
       drain();
     end
