@@ -38,15 +38,21 @@ module dy_rdo_fast
 );
 
   localparam int unsigned Stages = FastRspDelay;
+  localparam int unsigned Log2Size = 2;
   localparam int unsigned SampleBits = BitDepth + 1;
   localparam int unsigned PartialWidth = SampleBits + 10;
-  localparam int unsigned RowShift = BitDepth - 7;
-  localparam int unsigned ColShift = 8;
+  localparam int unsigned RowShift = Log2Size + BitDepth - 9;
+  localparam int unsigned ColShift = Log2Size + 6;
   localparam int unsigned InvColShift = 7;
   localparam int unsigned InvRowShift = 20 - BitDepth;
-  localparam int unsigned DequantShift = BitDepth - 3;
+  localparam int unsigned DequantShift = BitDepth + Log2Size - 5;
+  localparam int unsigned QuantScaleWidth = 15;
+  localparam int unsigned QbitsWidth = 5;
+  localparam int unsigned DequantScaleWidth = 14;
+  localparam int unsigned DequantShiftWidth = 2;
+  localparam int unsigned QuantRound = 171;
   localparam int unsigned ScaledWidth = 31;
-  localparam int unsigned ProductWidth = CoefWidth + 15;
+  localparam int unsigned ProductWidth = CoefWidth + DequantScaleWidth + 1;
   localparam int unsigned SquareWidth = 2 * BitDepth;
   localparam int unsigned MaxSample = (1 << BitDepth) - 1;
 
@@ -54,13 +60,13 @@ module dy_rdo_fast
   typedef logic [BlkSize-1:0][CoefWidth-1:0] block_t;
 
   typedef struct packed {
-    dy_rdo_job_t            job;
-    logic                   upper;
-    logic [14:0]            quant_scale;
-    logic [4:0]             qbits;
-    logic [ScaledWidth-1:0] offset;
-    logic [13:0]            dequant_scale;
-    logic [1:0]             dequant_shift;
+    dy_rdo_job_t                  job;
+    logic                         upper;
+    logic [QuantScaleWidth-1:0]   quant_scale;
+    logic [QbitsWidth-1:0]        qbits;
+    logic [ScaledWidth-1:0]       offset;
+    logic [DequantScaleWidth-1:0] dequant_scale;
+    logic [DequantShiftWidth-1:0] dequant_shift;
   } stage_t;
 
   // ===========================================================================
@@ -95,22 +101,25 @@ module dy_rdo_fast
   assign issue_o     = issue;
   assign issue_job_o = head;
 
-  // Quantizer constants of a 4x4 TU
+  // Quantizer constants of a 4x4 TU. The dequantizer's up shift qP / 6 + 4
+  // and its bdShift are folded into one scale and one right shift.
   always_comb begin
     int qp_div;
     int qp_mod;
+    int qbits;
     int up_shift;
     qp_div = int'(QpDiv6[head.req.qp_prime]);
     qp_mod = int'(QpMod6[head.req.qp_prime]);
+    qbits = 29 - int'(BitDepth) - int'(Log2Size) + qp_div;
     up_shift = qp_div + 4 - int'(DequantShift);
     issue_stage.job = head;
     issue_stage.upper = (head.req.plane == PlaneY) && head.req.pred_slot[0];
     issue_stage.quant_scale = QuantScale[qp_mod];
-    issue_stage.qbits = 5'(27 - int'(BitDepth) + qp_div);
-    issue_stage.offset = ScaledWidth'(171) << (27 - int'(BitDepth) + qp_div - 9);
-    issue_stage.dequant_scale = (up_shift > 0) ? 14'(LevelScale[qp_mod]) << up_shift :
-                                                 14'(LevelScale[qp_mod]);
-    issue_stage.dequant_shift = (up_shift < 0) ? 2'(-up_shift) : 2'd0;
+    issue_stage.qbits = QbitsWidth'(qbits);
+    issue_stage.offset = ScaledWidth'(QuantRound) << (qbits - 9);
+    issue_stage.dequant_scale = DequantScaleWidth'(LevelScale[qp_mod]) << ((up_shift > 0) ?
+                                                                          up_shift : 0);
+    issue_stage.dequant_shift = DequantShiftWidth'((up_shift < 0) ? -up_shift : 0);
   end
 
   // ===========================================================================
@@ -147,7 +156,7 @@ module dy_rdo_fast
 
   always_comb begin
     for (int idx = 0; idx < BlkSize; idx++) begin
-      pred[idx] = pred_rdata_i[((stage_q[1].upper?16 : 0)+idx)*BitDepth+:BitDepth];
+      pred[idx] = pred_rdata_i[((stage_q[1].upper?LaneSamples : 0)+idx)*BitDepth+:BitDepth];
       pred_wide[idx] = {1'b0, pred[idx]};
     end
   end

@@ -72,49 +72,97 @@ module dy_rdo_fast_xform
     return Vertical ? in * 4 + out % 4 : (out / 4) * 4 + in;
   endfunction
 
-  // ===========================================================================
-  // Shift-and-add sums, both matrices
-  // ===========================================================================
-
-  // Every output is one adder tree of shifted inputs, so the stage holds a
-  // single carry-propagate adder. A butterfly would put a second one ahead.
-  for (genvar out = 0; out < BlkSize; out++) begin : gen_out
-    localparam int unsigned Point = Vertical ? out / 4 : out % 4;
-
-    logic signed [AccWidth-1:0] shifted;
-
-    for (genvar kind = 0; kind < 2; kind++) begin : gen_kind
-      localparam logic [3:0][Digits-1:0] Plus = '{
-          digit_mask(weight(kind, Point, 3), 1'b0),
-          digit_mask(weight(kind, Point, 2), 1'b0),
-          digit_mask(weight(kind, Point, 1), 1'b0),
-          digit_mask(weight(kind, Point, 0), 1'b0)
-      };
-      localparam logic [3:0][Digits-1:0] Minus = '{
-          digit_mask(weight(kind, Point, 3), 1'b1),
-          digit_mask(weight(kind, Point, 2), 1'b1),
-          digit_mask(weight(kind, Point, 1), 1'b1),
-          digit_mask(weight(kind, Point, 0), 1'b1)
-      };
-
-      logic signed [AccWidth-1:0] sum;
-
-      always_comb begin
-        sum = AccWidth'($signed(add_i[out])) + AccWidth'(Round);
-        for (int in = 0; in < 4; in++) begin
-          for (int pos = 0; pos < Digits; pos++) begin
-            if (Plus[in][pos]) begin
-              sum = sum + (AccWidth'($signed(x_i[input_index(out, in)])) <<< pos);
+  // Terms of one output, in input order. A term is coded as
+  // in * 32 + position * 2 + negative, and -1 past the end of the list.
+  function automatic int term_code(input int kind, input int point, input int term);
+    logic [Digits-1:0] mask;
+    int                index;
+    index = 0;
+    for (int in = 0; in < 4; in++) begin
+      for (int negative = 0; negative < 2; negative++) begin
+        mask = digit_mask(weight(kind, point, in), negative[0]);
+        for (int pos = 0; pos < Digits; pos++) begin
+          if (mask[pos]) begin
+            if (index == term) begin
+              return in * 32 + pos * 2 + negative;
             end
-            if (Minus[in][pos]) begin
-              sum = sum - (AccWidth'($signed(x_i[input_index(out, in)])) <<< pos);
-            end
+            index++;
           end
         end
       end
     end
+    return -1;
+  endfunction
 
-    assign shifted = (dst_i ? gen_kind[1].sum : gen_kind[0].sum) >>> Shift;
+  function automatic int term_count(input int kind, input int point, input bit negative_only);
+    int count;
+    int code;
+    count = 0;
+    for (int term = 0; term < 4 * Digits; term++) begin
+      code = term_code(kind, point, term);
+      if (code >= 0 && (!negative_only || code % 2 == 1)) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  // ===========================================================================
+  // Shift-and-add sums
+  // ===========================================================================
+
+  // Every output is one adder tree of shifted inputs, so the stage holds a
+  // single carry-propagate adder. A butterfly would put a second one ahead.
+  // Term k of the DCT and term k of the DST share one tree input, selected
+  // by dst_i. A negative term enters inverted, and the ones that complete
+  // the negations join the rounding constant.
+  for (genvar out = 0; out < BlkSize; out++) begin : gen_out
+    localparam int unsigned Point = Vertical ? out / 4 : out % 4;
+    localparam int DctTerms = term_count(0, Point, 1'b0);
+    localparam int DstTerms = term_count(1, Point, 1'b0);
+    localparam int Slots = (DctTerms > DstTerms) ? DctTerms : DstTerms;
+    localparam int DctNegative = term_count(0, Point, 1'b1);
+    localparam int DstNegative = term_count(1, Point, 1'b1);
+
+    logic        [   Slots-1:0][AccWidth-1:0] term;
+    logic signed [AccWidth-1:0]               sum;
+    logic signed [AccWidth-1:0]               shifted;
+
+    for (genvar slot = 0; slot < Slots; slot++) begin : gen_slot
+      localparam int DctCode = term_code(0, Point, slot);
+      localparam int DstCode = term_code(1, Point, slot);
+
+      logic [AccWidth-1:0] dct_term;
+      logic [AccWidth-1:0] dst_term;
+
+      if (DctCode >= 0) begin : gen_dct
+        assign dct_term = (AccWidth'($signed(
+            x_i[input_index(out, DctCode/32)]
+        )) << ((DctCode % 32) / 2)) ^ {AccWidth{DctCode % 2 == 1}};
+      end else begin : gen_dct_none
+        assign dct_term = '0;
+      end
+
+      if (DstCode >= 0) begin : gen_dst
+        assign dst_term = (AccWidth'($signed(
+            x_i[input_index(out, DstCode/32)]
+        )) << ((DstCode % 32) / 2)) ^ {AccWidth{DstCode % 2 == 1}};
+      end else begin : gen_dst_none
+        assign dst_term = '0;
+      end
+
+      assign term[slot] = dst_i ? dst_term : dct_term;
+    end
+
+    always_comb begin
+      sum = AccWidth'($signed(add_i[out])) + AccWidth'(Round) +
+          (dst_i ? AccWidth'(DstNegative) : AccWidth'(DctNegative));
+      for (int slot = 0; slot < Slots; slot++) begin
+        sum = sum + $signed(term[slot]);
+      end
+    end
+
+    assign shifted = sum >>> Shift;
 
     always_ff @(posedge clk_i) begin
       if (Clip && shifted > AccWidth'(32767)) begin
