@@ -580,11 +580,13 @@ which computes all 16 outputs of a 4×4 block in one cycle. Every output is a
 single adder tree over the shifted inputs, one term for each nonzero
 canonical signed digit of its matrix entries, plus an optional added term
 and the rounding constant. The shift and the clip follow the tree, and the
-result is registered. The DCT and the DST trees are both built, and the
-job's DST bit selects between their sums. A butterfly would put a
-carry-propagate adder ahead of the constant products, which leaves no room
-for the tree in the same cycle, so the fast path uses the direct form. The
-passes are listed in the following table.
+result is registered. Term k of the DCT and term k of the DST share one
+tree input, which the job's DST bit selects. A negative term enters
+inverted, and the ones that complete its negation are added with the
+rounding constant. A butterfly would put a carry-propagate adder ahead of
+the constant products, which leaves no room for the tree in the same cycle,
+so the fast path uses the direct form. The passes are listed in the
+following table.
 
 ===============  ==============  ===================  ==========================  ==============  ====
 Pass             Instance        Input                Added term                  Shift           Clip

@@ -810,7 +810,7 @@ module dy_unit_rdo_tb;
       foreach (batch[i]) begin
         send(batch[i], accepted);
         // Requests after a pause start one time unit past the edge, because
-        // Verilator may resume the request's own wait on the pause's edge
+        // the simulator may resume the request's own wait on the pause's edge
         if (round % 2 == 1) begin
           req_valid <= 1'b0;
           repeat ($urandom_range(6)) @(posedge clk);
