@@ -618,3 +618,7 @@ multiplies the level by ``levelScale << max(u − b, 0)`` and shifts right by
 form, because the rounding constant cannot change the result when
 ``u ≥ b``.
 
+The whole fast path, including its queue, the rate estimate and the job
+tags of its ten stages, measures 210,426 generic cells and 8,179 flops in the
+10-bit variant (``make size-dy_rdo_fast``). No slow-corner timing has been
+run on it.
