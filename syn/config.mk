@@ -3,8 +3,9 @@
 # =============================================================================
 
 # DY_ROOT is the repository root and DY_VARIANT the build (8b or 10b). DY_UNIT
-# names one unit module to synthesize alone under the 10-bit configuration,
-# and is empty for the whole design.
+# names the module to synthesize, which is the variant top when it is empty.
+# A run sets its top parameters (VERILOG_TOP_PARAMS) and SYNTH_HIERARCHICAL
+# on the flow's command line.
 DY_VARIANT ?= 10b
 DY_UNIT    ?=
 DY_SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))

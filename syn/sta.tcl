@@ -35,14 +35,22 @@ set sta_recovery_removal_checks_enabled 0
 # Unit path groups
 # =============================================================================
 
-# Endpoints are grouped by the instances under STA_SCOPE, which is u_top. for
-# the whole design and empty for a unit synthesized alone
-set scope [expr {[info exists ::env(STA_SCOPE)] ? $::env(STA_SCOPE) : ""}]
-set units {}
-foreach cell [get_cells *] {
-  # Flattened names can carry escaped dots, which are dropped for matching
-  set name [string map {"\\" ""} [get_full_name $cell]]
-  if {[string range $name 0 [string length $scope]-1] eq $scope &&
+# A flat netlist names a cell u_top.u_rdo.x and a hierarchical one
+# u_top/u_rdo/x, so both are matched with the dots of the first form.
+proc plain_name {object} {
+  return [string map {"\\" "" "/" "."} [get_full_name $object]]
+}
+
+# Endpoints are grouped by the instance under STA_SCOPE that holds them.
+# STA_SCOPE is u_top. for the whole design and empty for a unit alone.
+set scope  [expr {[info exists ::env(STA_SCOPE)] ? $::env(STA_SCOPE) : ""}]
+set leaves [get_cells -hierarchical -filter "is_hierarchical == 0" *]
+set macros [get_cells -hierarchical -filter "ref_name =~ fake*" *]
+set flops  [all_registers -cells]
+set units  {}
+foreach cell [concat $flops $macros] {
+  set name [plain_name $cell]
+  if {[string equal -length [string length $scope] $scope $name] &&
       [regexp {^(u_[A-Za-z0-9_]+)\.} [string range $name [string length $scope] end] -> unit]} {
     if {![info exists unit_cells($unit)]} {
       lappend units $unit
@@ -62,19 +70,34 @@ foreach unit $units {
 group_path -name ports -to [all_outputs]
 
 # =============================================================================
-# Reports
+# Size
 # =============================================================================
 
-puts "Cells            [llength [get_cells *]]"
-puts "Sequential cells [llength [all_registers -cells]]"
-puts "Macros           [llength [get_cells -filter {ref_name =~ fake*}]]"
+set area 0.0
+foreach cell $leaves {
+  set area [expr {$area + [get_property [get_lib_cells -of_objects $cell] area]}]
+}
+set flop_count 0
+foreach cell $flops {
+  if {![string match fake* [get_property $cell ref_name]]} {
+    incr flop_count
+  }
+}
+
+puts [format "Cells            %d" [llength $leaves]]
+puts [format "Area             %.0f um2" $area]
+puts [format "Flops            %d" $flop_count]
+puts [format "Macros           %d" [llength $macros]]
 puts ""
 
 check_setup -verbose
 puts ""
 
+# =============================================================================
+# Slack
+# =============================================================================
+
 report_worst_slack -max -digits 1
-report_wns -digits 1
 report_tns -digits 1
 puts ""
 
@@ -100,11 +123,63 @@ foreach group $groups {
 }
 puts ""
 
-# Worst paths of every group
+# =============================================================================
+# Worst paths
+# =============================================================================
+
+# Logic depth counts the cells between the launching flop or port and the
+# capturing one. Pins of a path run from its end back to its clock, and a
+# flop is named by its register without the cell suffix and pin.
+proc point_name {pin} {
+  regsub {\$_[A-Za-z0-9_]+_\.[A-Z]+$} [plain_name $pin] "" name
+  return $name
+}
+
+proc is_clock_pin {pin} {
+  # The is_clock property of a port crashes this OpenSTA, so ports are
+  # looked up among the clock sources instead
+  if {[sta::Pin_is_top_level_port $pin]} {
+    return [expr {[lsearch -exact $::clock_ports [get_full_name $pin]] >= 0}]
+  }
+  return [get_property $pin is_clock]
+}
+
+proc path_line {path_end} {
+  set pins [[$path_end path] pins]
+  while {[llength $pins] > 1 && [is_clock_pin [lindex $pins end]]} {
+    set pins [lrange $pins 0 end-1]
+  }
+  set start [lindex $pins end]
+  set depth 0
+  foreach pin [lrange $pins 1 end-1] {
+    if {[get_property $pin direction] eq "output"} {
+      incr depth
+    }
+  }
+  return [format "Path %8.1f ps  depth %3d  %s -> %s" [sta::time_sta_ui [$path_end slack]] \
+      $depth [point_name $start] [point_name [lindex $pins 0]]]
+}
+
+set clock_ports {}
+foreach clock [all_clocks] {
+  foreach source [get_property $clock sources] {
+    lappend clock_ports [get_full_name $source]
+  }
+}
+
+# Three worst endpoints of the whole netlist, then of every group
+foreach path_end [find_timing_paths -path_delay max -group_path_count 3 \
+    -endpoint_path_count 1 -sort_by_slack] {
+  puts [path_line $path_end]
+}
+puts ""
+
 foreach group $groups {
   puts "Worst paths of $group"
-  report_checks -path_delay max -path_group $group -group_path_count 3 \
-      -endpoint_path_count 1 -format end -digits 1
+  foreach path_end [find_timing_paths -path_delay max -path_group $group \
+      -group_path_count 3 -endpoint_path_count 1] {
+    puts [path_line $path_end]
+  }
   report_checks -path_delay max -path_group $group -group_path_count 1 \
       -format full -fields {fanout} -digits 1
 }

@@ -2,55 +2,80 @@
 # synth.mk : synthesis, timing and RAM mapping check
 # =============================================================================
 
-# Variant (8b or 10b) of the whole design, the units synthesized alone under
-# the 10-bit configuration, and the tree that is synthesized
+# Variant of the whole design, and the runs of make synth in order. A unit
+# is synthesized alone under the 10-bit configuration. A run past
+# SYNTH_TIMEOUT seconds or SYNTH_MEMORY kB of virtual memory fails.
 SYNTH_VARIANT ?= 10b
-SYNTH_UNITS   ?= dy_fetch dy_packer dy_regs dy_sched dy_neighbor dy_quadtree dy_pred dy_rdo
-SYNTH_ROOT    ?= $(CURDIR)
-SYNTH_TIMEOUT ?= 3600
-STA           ?= sta
+SYNTH_UNITS   ?= dy_regs dy_fetch dy_pruner dy_neighbor dy_pred dy_rdo dy_quadtree dy_sched dy_packer
+SYNTH_PARTS   ?=
+SYNTH_RUNS    ?= $(SYNTH_UNITS) $(SYNTH_PARTS) dy_imd_$(SYNTH_VARIANT)
+SYNTH_TIMEOUT ?= 2400
+SYNTH_MEMORY  ?= 12000000
+SYNTH_SUMMARY := $(BUILD)/synth/summary.txt
 
-# Work folder, flow call and results of one design name
-synth_dir     = $(CURDIR)/$(BUILD)/synth/$(1)
-synth_flow    = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-                WORK_HOME=$(call synth_dir,$(1)) DY_VARIANT=$(SYNTH_VARIANT) DY_UNIT=$(2) \
-                DY_ROOT=$(SYNTH_ROOT)
-synth_results = $(call synth_dir,$(1))/results/asap7/$(1)/base
-synth_reports = $(call synth_dir,$(1))/reports/asap7/$(1)/base
+# Runs that differ from a module with its defaults, flat: the module, its top
+# parameters, hierarchical synthesis, modules left as black boxes and the
+# instance path of the units
+synth_hier_dy_neighbor = 1
+synth_hier_dy_pred     = 1
+synth_hier_dy_rdo      = 1
+synth_hier_dy_quadtree = 1
 
-.PHONY: synth synth-top synth-ram
+synth_module_dy_imd_8b  = dy_imd_8b
+synth_hier_dy_imd_8b    = 1
+synth_scope_dy_imd_8b   = u_top.
+synth_module_dy_imd_10b = dy_imd_10b
+synth_hier_dy_imd_10b   = 1
+synth_scope_dy_imd_10b  = u_top.
+
+# Parts of the RDO datapath: the transforms of each size and direction, and
+# the lanes with their four transforms as black boxes
+synth_module_dy_rdo_xform_fwd32 = dy_rdo_xform
+synth_params_dy_rdo_xform_fwd32 = MaxLog2n 5 Inverse 0
+synth_module_dy_rdo_xform_inv32 = dy_rdo_xform
+synth_params_dy_rdo_xform_inv32 = MaxLog2n 5 Inverse 1
+synth_module_dy_rdo_xform_fwd8  = dy_rdo_xform
+synth_params_dy_rdo_xform_fwd8  = MaxLog2n 3 Inverse 0
+synth_module_dy_rdo_xform_inv8  = dy_rdo_xform
+synth_params_dy_rdo_xform_inv8  = MaxLog2n 3 Inverse 1
+synth_module_dy_rdo_lane_small  = dy_rdo_lane
+synth_params_dy_rdo_lane_small  = LargeLane 0
+synth_blackbox_dy_rdo_lane_small = dy_rdo_xform
+synth_module_dy_rdo_lane_large  = dy_rdo_lane
+synth_params_dy_rdo_lane_large  = LargeLane 1
+synth_blackbox_dy_rdo_lane_large = dy_rdo_xform
+
+# The pruner accumulates the 8x8 histograms of two buffers in a 2 x 2,432-bit
+# flop array with every bin updated in a cycle, which no macro serves. Yosys
+# infers it as a memory, so the flow's 4,096-bit guard is raised for the runs
+# that contain it, and the array is built from flops as written.
+synth_memory_bits_dy_pruner  = 4864
+synth_memory_bits_dy_imd_8b  = 4864
+synth_memory_bits_dy_imd_10b = 4864
+
+.PHONY: synth synth-ram
 
 # =============================================================================
 # OpenROAD flow synthesis and slow-corner timing
 # =============================================================================
 
-# Yosys worker threads overflow their stacks in opt_clean on this design
-# and the process dies on SIGSEGV, so Yosys runs on one thread with a 1 GB
-# stack. Runs go one after another to keep memory within the machine.
-define synth_run
-	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
-	mkdir -p $(call synth_dir,$(1))
-	ulimit -s 1048576 && YOSYS_MAX_THREADS=1 timeout $(SYNTH_TIMEOUT) $(call synth_flow,$(1),$(2)) synth \
-	  > $(call synth_dir,$(1))/flow.log 2>&1 || \
-	  { tail -20 $(call synth_dir,$(1))/flow.log; echo "$(1): synthesis failed or ran past $(SYNTH_TIMEOUT) s"; exit 1; }
-	STA_LIBS="$$($(call synth_flow,$(1),$(2)) -s print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
-	STA_NETLIST=$(call synth_results,$(1))/1_2_yosys.v \
-	STA_TOP=$(1) STA_SCOPE=$(3) \
-	STA_SDC=$(CURDIR)/syn/constraint.sdc \
-	$(STA) -no_splash -exit syn/sta.tcl > $(call synth_dir,$(1))/sta.rpt 2>&1 || \
-	  { tail -20 $(call synth_dir,$(1))/sta.rpt; exit 1; }
-	@awk -v unit=$(1) '/Chip area/ { area = $$NF } END { printf "%-12s area %s um2\n", unit, area }' \
-	  $(call synth_reports,$(1))/synth_stat.txt
-	@sed -n '/^Cells/,/^Worst paths/p' $(call synth_dir,$(1))/sta.rpt | grep -v '^Worst paths'
-endef
+# Every run goes on after a failed one, one at a time to keep memory within
+# the machine, and make synth fails if any run failed or missed timing.
+synth:
+	@mkdir -p $(dir $(SYNTH_SUMMARY))
+	@for run in $(SYNTH_RUNS); do $(MAKE) --no-print-directory synth-$$run; done; \
+	  for run in $(SYNTH_RUNS); do \
+	    cat $(BUILD)/synth/$$run/summary.txt 2>/dev/null || printf '%-24s FAILED  no summary\n' $$run; \
+	  done > $(SYNTH_SUMMARY); \
+	  echo "Summary in $(SYNTH_SUMMARY)"; cat $(SYNTH_SUMMARY); \
+	  ! grep -q "FAILED\|VIOLATED" $(SYNTH_SUMMARY)
 
-synth: $(addprefix synth-,$(SYNTH_UNITS))
-
-synth-dy_%:
-	$(call synth_run,dy_$*,dy_$*,)
-
-synth-top:
-	$(call synth_run,dy_imd_$(SYNTH_VARIANT),,u_top.)
+synth-%:
+	@test -n "$(FLOW_HOME)" || { printf '%-24s FAILED  FLOW_HOME is not set\n' $*; exit 1; }
+	SYNTH_VARIANT=$(SYNTH_VARIANT) SYNTH_TIMEOUT=$(SYNTH_TIMEOUT) SYNTH_MEMORY=$(SYNTH_MEMORY) \
+	SYNTH_PARAMS="$(synth_params_$*)" SYNTH_HIER=$(or $(synth_hier_$*),0) \
+	SYNTH_BLACKBOX="$(synth_blackbox_$*)" SYNTH_MEMORY_BITS=$(synth_memory_bits_$*) \
+	  bash syn/synth_run.sh $* $(or $(synth_module_$*),$*) $(synth_scope_$*)
 
 # =============================================================================
 # RAM wrapper mapping check
