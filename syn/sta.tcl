@@ -50,8 +50,12 @@ set flops  [all_registers -cells]
 set units  {}
 foreach cell [concat $flops $macros] {
   set name [plain_name $cell]
+  # Generate blocks around an instance are kept without their index, so the
+  # four tiles of a unit share one group
   if {[string equal -length [string length $scope] $scope $name] &&
-      [regexp {^(u_[A-Za-z0-9_]+)\.} [string range $name [string length $scope] end] -> unit]} {
+      [regexp {^(([A-Za-z0-9_]+\[[0-9]+\]\.)*u_[A-Za-z0-9_]+)\.} \
+           [string range $name [string length $scope] end] -> unit]} {
+    regsub -all {\[[0-9]+\]} $unit "" unit
     if {![info exists unit_cells($unit)]} {
       lappend units $unit
       set unit_cells($unit) {}

@@ -7,7 +7,8 @@
 # SYNTH_TIMEOUT seconds or SYNTH_MEMORY kB of virtual memory fails.
 SYNTH_VARIANT ?= 10b
 SYNTH_UNITS   ?= dy_regs dy_fetch dy_pruner dy_neighbor dy_pred dy_rdo dy_quadtree dy_sched dy_packer
-SYNTH_PARTS   ?=
+SYNTH_PARTS   ?= dy_rdo_xform_fwd32 dy_rdo_xform_inv32 dy_rdo_xform_fwd8 dy_rdo_xform_inv8 \
+                 dy_rdo_lane_small dy_rdo_lane_large
 SYNTH_RUNS    ?= $(SYNTH_UNITS) $(SYNTH_PARTS) dy_imd_$(SYNTH_VARIANT)
 SYNTH_TIMEOUT ?= 2400
 SYNTH_MEMORY  ?= 12000000
@@ -16,42 +17,44 @@ SYNTH_SUMMARY := $(BUILD)/synth/summary.txt
 # Runs that differ from a module with its defaults, flat: the module, its top
 # parameters, hierarchical synthesis, modules left as black boxes and the
 # instance path of the units
-synth_hier_dy_neighbor = 1
-synth_hier_dy_pred     = 1
-synth_hier_dy_rdo      = 1
-synth_hier_dy_quadtree = 1
+synth_hier_dy_neighbor           = 1
+synth_hier_dy_pred               = 1
+synth_hier_dy_rdo                = 1
+synth_hier_dy_quadtree           = 1
 
-synth_module_dy_imd_8b  = dy_imd_8b
-synth_hier_dy_imd_8b    = 1
-synth_scope_dy_imd_8b   = u_top.
-synth_module_dy_imd_10b = dy_imd_10b
-synth_hier_dy_imd_10b   = 1
-synth_scope_dy_imd_10b  = u_top.
+synth_module_dy_imd_8b           = dy_imd_8b
+synth_hier_dy_imd_8b             = 1
+synth_scope_dy_imd_8b            = u_top.
+synth_module_dy_imd_10b          = dy_imd_10b
+synth_hier_dy_imd_10b            = 1
+synth_scope_dy_imd_10b           = u_top.
 
 # Parts of the RDO datapath: the transforms of each size and direction, and
 # the lanes with their four transforms as black boxes
-synth_module_dy_rdo_xform_fwd32 = dy_rdo_xform
-synth_params_dy_rdo_xform_fwd32 = MaxLog2n 5 Inverse 0
-synth_module_dy_rdo_xform_inv32 = dy_rdo_xform
-synth_params_dy_rdo_xform_inv32 = MaxLog2n 5 Inverse 1
-synth_module_dy_rdo_xform_fwd8  = dy_rdo_xform
-synth_params_dy_rdo_xform_fwd8  = MaxLog2n 3 Inverse 0
-synth_module_dy_rdo_xform_inv8  = dy_rdo_xform
-synth_params_dy_rdo_xform_inv8  = MaxLog2n 3 Inverse 1
-synth_module_dy_rdo_lane_small  = dy_rdo_lane
-synth_params_dy_rdo_lane_small  = LargeLane 0
+synth_module_dy_rdo_xform_fwd32  = dy_rdo_xform
+synth_params_dy_rdo_xform_fwd32  = MaxLog2n 5 Inverse 0
+synth_module_dy_rdo_xform_inv32  = dy_rdo_xform
+synth_params_dy_rdo_xform_inv32  = MaxLog2n 5 Inverse 1
+synth_module_dy_rdo_xform_fwd8   = dy_rdo_xform
+synth_params_dy_rdo_xform_fwd8   = MaxLog2n 3 Inverse 0
+synth_module_dy_rdo_xform_inv8   = dy_rdo_xform
+synth_params_dy_rdo_xform_inv8   = MaxLog2n 3 Inverse 1
+synth_module_dy_rdo_lane_small   = dy_rdo_lane
+synth_params_dy_rdo_lane_small   = LargeLane 0
 synth_blackbox_dy_rdo_lane_small = dy_rdo_xform
-synth_module_dy_rdo_lane_large  = dy_rdo_lane
-synth_params_dy_rdo_lane_large  = LargeLane 1
+synth_module_dy_rdo_lane_large   = dy_rdo_lane
+synth_params_dy_rdo_lane_large   = LargeLane 1
 synth_blackbox_dy_rdo_lane_large = dy_rdo_xform
 
-# The pruner accumulates the 8x8 histograms of two buffers in a 2 x 2,432-bit
-# flop array with every bin updated in a cycle, which no macro serves. Yosys
-# infers it as a memory, so the flow's 4,096-bit guard is raised for the runs
-# that contain it, and the array is built from flops as written.
-synth_memory_bits_dy_pruner  = 4864
-synth_memory_bits_dy_imd_8b  = 4864
-synth_memory_bits_dy_imd_10b = 4864
+# Two flop arrays exceed the flow's 4,096-bit guard on inferred memories. The
+# pruner accumulates the 8x8 histograms of two buffers in 2 x 2,432 bits with
+# every bin updated in a cycle, and the predictor queues three reference sets
+# of 1,440 bits. No macro serves either, so the guard is raised for the runs
+# that contain them and both are built from flops as written.
+synth_memory_bits_dy_pruner      = 4864
+synth_memory_bits_dy_pred        = 4864
+synth_memory_bits_dy_imd_8b      = 4864
+synth_memory_bits_dy_imd_10b     = 4864
 
 .PHONY: synth synth-ram
 
