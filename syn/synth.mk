@@ -15,8 +15,7 @@ SYNTH_MEMORY  ?= 12000000
 SYNTH_SUMMARY := $(BUILD)/synth/summary.txt
 
 # Runs that differ from a module with its defaults, flat: the module, its top
-# parameters, hierarchical synthesis, modules left as black boxes and the
-# instance path of the units
+# parameters, hierarchical synthesis and the instance path of the units
 synth_hier_dy_neighbor           = 1
 synth_hier_dy_pred               = 1
 synth_hier_dy_rdo                = 1
@@ -30,7 +29,9 @@ synth_hier_dy_imd_10b            = 1
 synth_scope_dy_imd_10b           = u_top.
 
 # Parts of the RDO datapath: the transforms of each size and direction, and
-# the lanes with their four transforms as black boxes
+# each lane with its four transforms. The transforms cannot be left as black
+# boxes in a lane run because the slang front end refuses a black box with a
+# type parameter (meta_t).
 synth_module_dy_rdo_xform_fwd32  = dy_rdo_xform
 synth_params_dy_rdo_xform_fwd32  = MaxLog2n 5 Inverse 0
 synth_module_dy_rdo_xform_inv32  = dy_rdo_xform
@@ -41,10 +42,10 @@ synth_module_dy_rdo_xform_inv8   = dy_rdo_xform
 synth_params_dy_rdo_xform_inv8   = MaxLog2n 3 Inverse 1
 synth_module_dy_rdo_lane_small   = dy_rdo_lane
 synth_params_dy_rdo_lane_small   = LargeLane 0
-synth_blackbox_dy_rdo_lane_small = dy_rdo_xform
+synth_hier_dy_rdo_lane_small     = 1
 synth_module_dy_rdo_lane_large   = dy_rdo_lane
 synth_params_dy_rdo_lane_large   = LargeLane 1
-synth_blackbox_dy_rdo_lane_large = dy_rdo_xform
+synth_hier_dy_rdo_lane_large     = 1
 
 # Two flop arrays exceed the flow's 4,096-bit guard on inferred memories. The
 # pruner accumulates the 8x8 histograms of two buffers in 2 x 2,432 bits with
@@ -77,7 +78,7 @@ synth-%:
 	@test -n "$(FLOW_HOME)" || { printf '%-24s FAILED  FLOW_HOME is not set\n' $*; exit 1; }
 	SYNTH_VARIANT=$(SYNTH_VARIANT) SYNTH_TIMEOUT=$(SYNTH_TIMEOUT) SYNTH_MEMORY=$(SYNTH_MEMORY) \
 	SYNTH_PARAMS="$(synth_params_$*)" SYNTH_HIER=$(or $(synth_hier_$*),0) \
-	SYNTH_BLACKBOX="$(synth_blackbox_$*)" SYNTH_MEMORY_BITS=$(synth_memory_bits_$*) \
+	SYNTH_MEMORY_BITS=$(synth_memory_bits_$*) \
 	  bash syn/synth_run.sh $* $(or $(synth_module_$*),$*) $(synth_scope_$*)
 
 # =============================================================================

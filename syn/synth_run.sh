@@ -31,7 +31,6 @@ flow_args=(
   SYNTH_HIERARCHICAL="${SYNTH_HIER:-0}"
 )
 [ -n "${SYNTH_PARAMS:-}" ] && flow_args+=(VERILOG_TOP_PARAMS="$SYNTH_PARAMS")
-[ -n "${SYNTH_BLACKBOX:-}" ] && flow_args+=(SYNTH_BLACKBOXES="$SYNTH_BLACKBOX")
 [ -n "${SYNTH_MEMORY_BITS:-}" ] && flow_args+=(SYNTH_MEMORY_MAX_BITS="$SYNTH_MEMORY_BITS")
 
 fail() {
