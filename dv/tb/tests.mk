@@ -5,7 +5,9 @@
 TB_BUILD       := $(BUILD)/tb
 TB_JOBS        ?= 4
 TB_OPT         ?=
+TB_COVERAGE    ?= 1
 TB_FLAGS        = --binary --timing --assert --coverage-user -Wno-fatal -Wno-lint -Wno-style \
+                  $(if $(TB_COVERAGE),--coverage-line dv/tb/coverage.vlt) \
                   -j $(TB_JOBS) $(if $(TB_OPT),$(foreach opt,FAST SLOW GLOBAL,-MAKEFLAGS OPT_$(opt)=$(TB_OPT)))
 TB_RUN         := bash dv/scripts/run_tests.sh
 TB_KNOWN       := dv/tb/known_issues.list
@@ -19,7 +21,7 @@ UNIT_PRUNE_SRC := rtl/pkg/dy_pkg.sv $(wildcard rtl/pruner/*_pkg.sv) -y rtl/prune
 
 # The build targets are pattern rules, which make skips for phony targets, so
 # only the test targets are declared phony
-.PHONY: test-tb test-tb-long test-tb-selftest test-tb-cov test-rdcost test-unit test-dct
+.PHONY: test-tb test-tb-long test-tb-selftest test-tb-cov test-rdcost test-unit test-dct coverage
 
 # -----------------------------------------------------------------------------
 # Top-level testbench, one model per variant, tests chosen by plusargs
@@ -60,10 +62,10 @@ test-selftest-%: tb-build-%
 # Covergroup bins over the default list, read from the merged coverage files
 test-tb-cov: test-tb
 	for variant in $(VARIANTS); do \
-	  files=$$(awk -v dir=$(TB_BUILD)/logs_$$variant '!/^#/ && NF >= 2 { print dir "/" $$1 "_" $$2 ".dat" }' dv/tb/tests.list); \
-	  verilator_coverage --write $(TB_BUILD)/cov_$$variant.dat $$files || exit 1; \
+	  bash dv/scripts/cov_merge.sh $(TB_BUILD)/cov_$$variant.dat \
+	    $(TB_BUILD)/tb_$$variant/dy_tb_$$variant dv/tb/tests.list $(TB_BUILD)/logs_$$variant || exit 1; \
 	  echo "Covergroups, $$variant variant, default list"; \
-	  $(PYTHON) dv/scripts/cov_report.py $(TB_BUILD)/cov_$$variant.dat || exit 1; \
+	  $(PYTHON) dv/scripts/cov_report.py --bins-only $(TB_BUILD)/cov_$$variant.dat || exit 1; \
 	done
 
 # Summed RD cost against the exhaustive search, per source and QP
@@ -111,3 +113,25 @@ test-unit-pruner-%: unit-build-pruner-%
 
 test-dct:
 	$(PYTHON) dv/unit/rdo/dct_bound.py
+
+# -----------------------------------------------------------------------------
+# Line, branch and covergroup coverage
+# -----------------------------------------------------------------------------
+
+COV_BUILD   := $(BUILD)/coverage
+COV_EXCLUDE := dv/tb/coverage_exclusions.list
+COV_ISSUES  := dv/tb/coverage_issues.list
+COV_TARGET  := 90
+COV_RUNS     = $(foreach variant,$(VARIANTS), \
+                 $(TB_BUILD)/tb_$(variant)/dy_tb_$(variant) dv/tb/tests.list $(TB_BUILD)/logs_$(variant) \
+                 $(foreach unit,pred rdo pruner,$(TB_BUILD)/unit_$(unit)_$(variant)/dy_unit_$(unit)_$(variant) \
+                   dv/unit/$(unit)/tests.list $(TB_BUILD)/logs_unit_$(unit)_$(variant)))
+
+# The default top-level list and the unit tests of both variants, merged
+coverage: test-tb test-unit
+	@test -n "$(TB_COVERAGE)" || { echo "coverage needs TB_COVERAGE=1"; exit 1; }
+	rm -rf $(COV_BUILD)
+	mkdir -p $(COV_BUILD)
+	bash dv/scripts/cov_merge.sh $(COV_BUILD)/merged.dat $(COV_RUNS)
+	$(PYTHON) dv/scripts/cov_report.py --exclusions $(COV_EXCLUDE) --issues $(COV_ISSUES) \
+	  --target $(COV_TARGET) --out $(COV_BUILD) $(COV_BUILD)/merged.dat
