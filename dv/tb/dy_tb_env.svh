@@ -30,6 +30,7 @@ class dy_tb_settings;
   bit dirty_high_bits;
   int unsigned watchdog = 40000;
   int unsigned max_cycles_per_ctu;  // throughput target, zero for none
+  bit counters_test;
   int unsigned min_pred_busy;  // predictor busy target in percent
 
   function new(string name);
@@ -267,6 +268,30 @@ class dy_tb_settings;
         width = 256;
         height = 128;
         pic_qp = 22;
+      end
+
+      // Coverage
+      "cov_qp_sweep": begin
+        source = "blocks";
+        synthetic = 1;
+        width = 4096;
+        height = 8;
+        tile_cols = 4;
+        qpmap = "sweep";
+      end
+      "cov_counters": begin
+        source = "noise";
+        width = 136;
+        height = 72;
+        counters_test = 1;
+      end
+      "cov_angles": begin
+        source = "angles";
+        synthetic = 1;
+        width = 512;
+        height = 128;
+        tile_cols = 2;
+        qpmap = "random";
       end
 
       // Long list
@@ -917,6 +942,33 @@ class dy_tb_env;
     end
   endtask
 
+  // JOB_CYCLES and PRED_BUSY hold their values after the job, and the next
+  // START clears them
+  task check_counters();
+    bit [31:0] cycles;
+    bit [31:0] busy;
+    bit        done;
+    apb.read(apb.RegJobCycles, cycles);
+    apb.read(apb.RegPredBusy, busy);
+    $display("counters: JOB_CYCLES %0d, PRED_BUSY %0d, %0d cycles counted by the testbench",
+             cycles, busy, job_cycles);
+    if (cycles + 16 < job_cycles || cycles > job_cycles + 16) begin
+      error($sformatf("JOB_CYCLES reads %0d after the job, the testbench counted %0d", cycles,
+                      job_cycles));
+    end
+    if (busy == 0 || busy > cycles) error($sformatf("PRED_BUSY reads %0d after the job", busy));
+
+    run_job(done, 20);
+    apb.read(apb.RegJobCycles, cycles);
+    apb.read(apb.RegPredBusy, busy);
+    if (cycles == 0 || cycles > 64 || busy > cycles) begin
+      error($sformatf("JOB_CYCLES %0d and PRED_BUSY %0d early in the next job", cycles, busy));
+    end
+    wait_done(0, done);
+    if (!done) return;
+    check_end(1'b0);
+  endtask
+
   // ===========================================================================
   // Register checks
   // ===========================================================================
@@ -1278,6 +1330,7 @@ class dy_tb_env;
       end
     end
     if (settings.min_pred_busy != 0) check_perf();
+    if (settings.counters_test) check_counters();
     if (settings.max_cycles_per_ctu != 0 && job_cycles > longint'(settings.max_cycles_per_ctu) * ctus) begin
       error($sformatf(
             "%0d cycles per CTU, above the target of %0d",

@@ -130,10 +130,13 @@ class dy_tb_job;
   // Delta-QP map
   // ===========================================================================
 
-  // kind: off, random, alternate (+4 and 0 at every CTU), extremes
+  // kind: off, random, alternate (+4 and 0 at every CTU), extremes, sweep
+  // (CTU QP one above the last, from one below the variant's minimum)
   function void make_qpmap(string kind);
     int n;
+    int qp_min;
     n        = ctu_cols() * ctu_rows();
+    qp_min   = -6 * (int'(bit_depth) - 8);
     qpmap_en = kind != "off";
     qpmap    = new[n];
     foreach (qpmap[i]) begin
@@ -141,6 +144,7 @@ class dy_tb_job;
         "random":    qpmap[i] = byte'($urandom_range(12) - 6);
         "alternate": qpmap[i] = (i % 2) ? 8'sd4 : 8'sd0;
         "extremes":  qpmap[i] = (i % 3 == 0) ? -8'sd128 : (i % 3 == 1) ? 8'sd127 : 8'sd0;
+        "sweep":     qpmap[i] = byte'(qp_min - 1 + i - pic_qp);
         default:     qpmap[i] = 0;
       endcase
     end

@@ -74,7 +74,7 @@ class dy_tb_picture;
   // ===========================================================================
 
   // kind: flat, noise, blocks (flat and noisy 8x8 blocks), ramp, saturated,
-  // patches, sparse, fine, diagonal, chroma
+  // patches, sparse, fine, diagonal, chroma, angles
   function void synthesize(string kind, int unsigned seed);
     int unsigned top;
     int unsigned value;
@@ -95,6 +95,7 @@ class dy_tb_picture;
             "fine":      value = fine_sample(p, x, y, seed);
             "diagonal":  value = diagonal_sample(p, x, y, seed);
             "chroma":    value = chroma_sample(p, x, y);
+            "angles":    value = angle_sample(p, x, y, seed);
             default: begin
               noisy = ((x >> (p == 0 ? 3 : 2)) * 7 + (y >> (p == 0 ? 3 : 2)) * 3 + seed) % 5;
               value = noisy == 0 ? $urandom_range(top) : (top + 1) / 4 + 40 * p;
@@ -173,6 +174,30 @@ class dy_tb_picture;
       end
     endcase
     return scale(((position / 3) % 2) ? 200 - 30 * p : 50 + 30 * p);
+  endfunction
+
+  // Stripes along the prediction direction of one angular mode per 32x32
+  // luma region, modes 2 to 34 in turn, 2 to 8 samples wide
+  function int unsigned angle_sample(int p, int unsigned x, int unsigned y, int unsigned seed);
+    int angle[33] = '{
+        32, 26, 21, 17, 13, 9, 5, 2, 0, -2, -5, -9, -13, -17, -21, -26, -32,
+        -26, -21, -17, -13, -9, -5, -2, 0, 2, 5, 9, 13, 17, 21, 26, 32
+    };
+    int unsigned sx;
+    int unsigned sy;
+    int unsigned mode;
+    int unsigned width;
+    int position;
+    sx    = p == 0 ? x : 2 * x;
+    sy    = p == 0 ? y : 2 * y;
+    mode  = 2 + ((sx >> 5) + 7 * (sy >> 5) + seed) % 33;
+    width = 2 + cell_hash(sx >> 5, sy >> 5, seed) % 7;
+
+    // Modes 18 and up predict from the row above, lower modes from the left
+    if (mode >= 18) position = 32 * int'(sx) - angle[mode-2] * int'(sy);
+    else position = 32 * int'(sy) - angle[mode-2] * int'(sx);
+    position += 32 * 4096 * 8;
+    return scale(((position / (32 * int'(width))) % 2) ? 190 - 40 * p : 60 + 40 * p);
   endfunction
 
   // Smooth luma under dense chroma texture
