@@ -4,14 +4,6 @@
 # =============================================================================
 """Usage: cov_report.py [--exclusions FILE] [--issues FILE] [--out DIR]
                      [--target PERCENT] [--bins-only] MERGED_DAT
-
-Reads a coverage file merged by verilator_coverage. Line and branch points
-of rtl/ are merged over instances, variants and benches, the exclusions are
-removed, and the figures of every unit and of the whole RTL are taken from
-verilator_coverage run on the result. Covergroup bins are listed with the
-empty ones. The exit status is nonzero when a figure is below the target or
-a bin is empty without an entry in the issues file, and when a line, a rule
-or a tool output cannot be read.
 """
 
 import argparse
@@ -78,7 +70,6 @@ class Rule:
         self.point = point
         self.reason = reason
         self.used = 0
-        self.hit = 0
 
 
 def read_rules(path):
@@ -272,7 +263,6 @@ def report_rtl(points, rules, issues, out, target):
             rule.used += 1
             excluded[unit_of(item["f"])] += 1
             if count and rule.match != "SYNTHESIS":
-                rule.hit += 1
                 problem(f"excluded point {item['f']}:{item['l']} {item.get('o', '')} was hit "
                         f"{count} times, so the exclusion at {rule.where} is wrong")
             continue
@@ -397,7 +387,7 @@ def report_bins(points, rules, issues):
 
 
 def main():
-    parser = argparse.ArgumentParser(usage=__doc__)
+    parser = argparse.ArgumentParser(usage=__doc__.split(": ", 1)[1])
     parser.add_argument("dat")
     parser.add_argument("--exclusions")
     parser.add_argument("--issues")
