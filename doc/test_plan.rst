@@ -143,6 +143,16 @@ edge_modes           straight edges at 45° in both senses and steeper negative
 chroma_overlap       smooth luma under dense chroma texture at QP 22, one tile,
                      eight regions, so chroma of a region runs while luma of the
                      next region is decided (checked through bit-exact output)
+cov_qp_sweep         4096×8 with four tiles and a map that raises the CTU QP by
+                     one per CTU from one below the variant's minimum, so every
+                     QP, the chroma QP table and both QP clips are used
+cov_counters         a job, then JOB_CYCLES within 16 cycles of the testbench's
+                     count and PRED_BUSY nonzero and at most JOB_CYCLES, then
+                     both near zero 20 cycles into the next job
+cov_angles           512×128 with two tiles and a random map, stripes along the
+                     direction of one angular mode per 32×32 region, modes 2 to
+                     34 in turn (meant for the angular bins of 16×16 and 32×32
+                     PUs, of which it reaches few, section 6.3)
 ===================  ====================================================================
 
 The long list (``make test-tb-long``) holds four-tile pictures over several
@@ -244,7 +254,7 @@ DR-09   ``dr09_qpy`` alternates the map between 0 and +4 at every CTU on
         The region QpY is compared with the model and with the structural
         QP prediction of section 1.2.
 DR-10   RDO unit test ``dr10`` (section 4.2).
-DR-11   Not measured, see section 6.
+DR-11   Not measured, see section 7.
 DR-12   ``dr12_lead`` (1032×136, four tiles of four and five CTUs) with the
         tile-lead check of section 1.2.
 DR-13   ``reset_twice`` with the tag stepped by one per job.
@@ -422,7 +432,133 @@ DCT 16         158.0 ≤ 1012.6   6 ≤ 9.5          158.5 ≤ 1015.6   24 ≤ 3
 DCT 32         147.0 ≤ 1012.6   8 ≤ 18.5         147.7 ≤ 1015.6   32 ≤ 72.6
 =============  ===============  ===============  ===============  ===============
 
-6 Known Issues
+6 Coverage
+==========
+
+6.1 Measurement
+---------------
+
+``make coverage`` measures line and branch coverage of the RTL and the
+covergroups of section 2 over the default top-level list and the unit tests
+of section 4, in both variants. The testbenches are built with Verilator's
+``--coverage-line`` by default (``TB_COVERAGE=1``), and every test run writes
+its own coverage file, so the target reads the files left by the test targets
+and runs no test twice. ``dv/tb/coverage.vlt`` turns the points off in the
+testbench, the model and the simulator's library, so only ``rtl/`` is
+measured.
+
+Verilator counts two kinds of point. A line point is a block of statements,
+such as a process body, the body of an ``if`` arm or a case item. A branch
+point is one arm of an ``if`` or one arm of a ``?:`` operator. The points of one
+source position are summed over instances, parameter sets, variants and
+benches, so a line counts once however often it is instantiated. The figures
+per unit (``rtl/<unit>``) and in total are those that ``verilator_coverage``
+prints for the merged and filtered file. The uncovered points and the sources
+annotated by ``verilator_coverage --annotate`` are written to
+``build/coverage``.
+
+The target is 90 % of the line points and 90 % of the branch points of the
+whole RTL, with every covergroup bin hit or excluded. A figure below its target
+fails ``make coverage`` unless ``dv/tb/coverage_issues.list`` names it with a
+reason, and a listed shortfall is printed as known. The target also fails
+when a test of the lists left no coverage file newer than its binary, when an
+exclusion matches no point, and when a point or bin that an exclusion claims
+unreachable was hit.
+
+6.2 Exclusions
+--------------
+
+Exclusions are kept in ``dv/tb/coverage_exclusions.list``, one rule and its
+reason per line. The following table lists the rules by kind, with the points
+they removed in the run of section 6.3.
+
+=========================================  ======  ===============================================
+Rule                                       Points  Reason
+=========================================  ======  ===============================================
+Code between ```ifndef SYNTHESIS`` and     30      assertions and their helper logic, which are
+its ```endif``                                     not synthesized
+A branch that ends in ``return``           79      not counted by Verilator 5.052 (section 6.4)
+22 functions in ``dy_qt_store`` and the    61      called only for parameters, localparams and
+RDO transform units                                generate conditions, so evaluated at
+                                                   elaboration
+``default`` arm of the state machines of   4       every declared state has its own arm
+``dy_qt_chroma``, ``dy_qt_pu``,
+``dy_qt_walk`` and ``dy_regs``
+``else`` of ``check_done`` in ``dy_regs``  1       START lands at least three cycles after a
+                                                   configuration write, asserted by
+                                                   ``a_settled_at_check``
+``else`` of the luma above-line bound in   1       the 96-sample line is loaded in parts 0 to 2
+``dy_nbr_tile``
+Upper clip of the λ index in               1       the CTU QP is already clipped to 51
+``dy_qt_tile``                                     (specification section 8)
+Mode 34 bins of ``cg_luma`` and            6 bins  no luma candidate is mode 34 (section 8)
+``cg_chroma``
+=========================================  ======  ===============================================
+
+6.3 Results
+-----------
+
+The following table gives the line and branch figures measured by the merge
+and report steps of ``make coverage`` on this tree, over the default list and
+the unit tests of both variants. The three ``cov_`` tests ran in the 8-bit
+variant only, because the 10-bit testbench was not rebuilt with them before
+the run. The 10-bit variant ran the other 33 tests of the list on the same
+RTL.
+
+============  =================  =================  ========
+Unit          Line points        Branch points      Excluded
+============  =================  =================  ========
+common              6/6 100.0 %      22/22 100.0 %         0
+fetch           112/112 100.0 %    114/114 100.0 %        15
+neighbor        103/103 100.0 %    135/135 100.0 %         1
+packer            94/94 100.0 %    113/114  99.1 %         4
+pred            117/117 100.0 %    166/166 100.0 %        33
+pruner          106/106 100.0 %    146/146 100.0 %        10
+quadtree        211/212  99.5 %    302/303  99.7 %        33
+rdo             178/178 100.0 %    207/207 100.0 %        74
+regs              89/89 100.0 %      49/49 100.0 %         6
+sched             23/23 100.0 %      27/27 100.0 %         1
+top                 1/1 100.0 %        0/0 100.0 %         0
+total         1040/1041  99.9 %  1281/1283  99.8 %       177
+============  =================  =================  ========
+
+Of the 255 covergroup bins that are not excluded, 223 are hit. The 32 empty
+bins are angular modes of 16×16 PUs (8 bins) and of 32×32 PUs (24 bins) in
+``cg_luma.size_mode``, a shortfall listed in ``dv/tb/coverage_issues.list``.
+The three line and branch points left uncovered are named in section 8.
+
+6.4 Cost and Tool Limits
+------------------------
+
+Coverage makes the testbench slower to build and to run. The following table
+gives the user CPU time of three tests of the 8-bit variant, built with and
+without ``--coverage-line`` on a loaded machine.
+
+===========  ==================  ===============  ========
+Test         Without coverage    With coverage    Slower
+===========  ==================  ===============  ========
+smoke        9.7 s               13.6 s           40 %
+tiles4       7.0 s               11.3 s           60 %
+dr07_fire    26.0 s              33.7 s           30 %
+===========  ==================  ===============  ========
+
+The 8-bit testbench with coverage took 31 minutes to build (23 minutes of
+CPU time) from an empty compiler cache, against 7 minutes (8 minutes of CPU
+time) without coverage with part of its objects in the cache, both on the
+same loaded machine. One coverage build and one run of the lists still cost
+less than a second build and a second run, so the default build is the
+coverage build. ``make TB_COVERAGE=`` builds the testbenches without line and
+branch points, and ``make coverage`` then fails for lack of them.
+
+Verilator 5.052 leaves the count of a branch at zero when the branch ends in
+a ``return`` statement, though the branch runs. A two-function example that
+writes the same branches once with ``return`` and once with assignments shows
+it. Such branches are excluded by rule, so the code inside them is not
+measured. Covergroup bin counters are registered by address, so the coverage
+group object must live until the end of the simulation. The testbench's
+environment does.
+
+7 Known Issues
 ==============
 
 A test that fails on the current design stays in its list and is named in
@@ -431,13 +567,22 @@ counts a failure as known only when every error line of the log holds the
 signature of a matching entry, so a new failure in the same test still fails
 the run. An entry leaves the list when its test passes.
 
-7 Not Yet Covered
+8 Not Yet Covered
 =================
 
 The following checks are not in place yet:
 
-* Covergroups are collected (section 2), but no line or branch coverage is
-  collected or merged over tests.
+* Three line and branch points of the RTL are reached by no test of the
+  default list: the early-termination escalation of a node that is being
+  resolved (``res_escalate`` in ``dy_qt_walk``), a node commit accepted
+  before the copy of the same node (``commit_sent_q`` in ``dy_qt_walk``), and
+  the syntax packer held in its CTU-header state (``emit`` low in ``StCtu``
+  of ``dy_pack_syn``). ``make coverage`` lists them in
+  ``build/coverage/uncovered.txt``.
+* The covergroups of section 2 miss the angular modes of 16×16 and 32×32
+  PUs in most size-by-mode bins (section 6.3), which
+  ``dv/tb/coverage_issues.list`` lists. ``cov_angles`` was written for them
+  and reaches one.
 * Mode 34 cannot be chosen at the top level. No pruner bin is 34, and no MPM
   derived from a neighbor's mode is 34 unless that mode is 34, so mode 34
   is exercised by the predictor unit test only. ``edge_modes`` counts it but
