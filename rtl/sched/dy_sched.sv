@@ -91,11 +91,12 @@ module dy_sched
   logic [NumTiles-1:0][     NumReq-1:0] eligible;
   logic [NumTiles-1:0][NumRefSlots-1:0] slot_usable;
 
-  // The slots are written by the cycle of the done pulse, so they are usable
-  // in that cycle. A slot whose capture restarts in this cycle is not.
+  // The neighbor manager pulses open_done one cycle before it writes the
+  // slots, so a slot becomes usable only from the registered ready bit. A
+  // slot whose capture restarts in this cycle is not usable either.
   always_comb begin
     for (int t = 0; t < NumTiles; t++) begin
-      slot_usable[t] = slot_ready_q[t] | (open_done_i[t] ? open_mask_q[t] : '0);
+      slot_usable[t] = slot_ready_q[t];
       if (open_fire_i && (open_tile_i == dy_tile_t'(t))) begin
         slot_usable[t] = slot_ready_q[t] & ~open_slots(open_chroma_i, open_level_i);
       end
