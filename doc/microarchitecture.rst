@@ -620,5 +620,19 @@ form, because the rounding constant cannot change the result when
 
 The whole fast path, including its queue, the rate estimate and the job
 tags of its ten stages, measures 210,426 generic cells and 8,179 flops in the
-10-bit variant (``make size-dy_rdo_fast``). No slow-corner timing has been
-run on it.
+10-bit variant (``make size-dy_rdo_fast``). Synthesized alone at 575 MHz
+(``make synth-dy_rdo_fast``, slow corner, 30 % of the cycle on every port),
+it takes 181,023 cells (22,721 µm²) and does not meet timing. The worst
+setup slack of each path group is given in the following table.
+
+====================================================  ==============
+Path group                                            Worst slack
+====================================================  ==============
+forward column, inverse column, row and error passes  −44 to −67 ps
+dequantization and other stage registers              −67 ps
+prediction input to the prediction row pass           −331 ps
+original input to the forward row pass                −279 ps
+weights input to the weighted rate sum                −397 ps
+squared errors to the response output                 −534 ps
+====================================================  ==============
+
