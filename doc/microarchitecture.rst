@@ -241,9 +241,9 @@ beat per cycle, because a slot is held from its first write to its last read.
 ===================================  ==============  ==============
 Buffer                               Small-TU lane   Large-TU lane
 ===================================  ==============  ==============
-first transpose (row transform out)  8              3
-second transpose and levels          16             3
-prediction and original (side)       20             5
+first transpose (row transform out)  8               3
+second transpose and levels          16              3
+prediction and original (side)       20              5
 ===================================  ==============  ==============
 
 Each lane also has one prediction buffer (``dy_ram_1r1w``) of 32-sample
