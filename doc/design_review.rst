@@ -243,8 +243,8 @@ The findings are listed in the following table.
        in its first 1,000 cycles, and ``chain_fire`` seed 74 and
        ``chain_random`` seed 68 fail it too. With the neighbor change alone
        the three tests pass.
-     - Either the scheduler registers ``open_done`` before it offers a pass,
-       or ``open_done`` is pulsed with the slot write. The two changes must
-       agree on one rule before they are merged.
+     - Fixed: the scheduler treats a slot as usable only from its registered
+       ready bit, which is set in the cycle after ``open_done``, so the first
+       pass reads the slot no earlier than the cycle after its write.
      - ``chain_random`` seeds 64 and 68, ``chain_fire`` seed 74
-     - open, fails with both changes
+     - closed

@@ -144,7 +144,7 @@ run_one() {
       return
     fi
     if [[ "$built" != *" $bench "* ]]; then
-      if ! make -C "$work" "$target" TB_JOBS="$build_jobs" TB_OPT="$build_opt" TB_FLAGS="$tb_flags" \
+      if ! make -C "$work" "$target" TB_JOBS="$build_jobs" TB_OPT="$build_opt" TB_FLAGS="$tb_flags" TB_COVERAGE= \
         >> "$work/build.log" 2>&1; then
         echo "$id build-error $((SECONDS - start)) s" > "$results/$id"
         return
@@ -213,7 +213,7 @@ if [[ -z "${MUTANT_CHECK:-}" ]]; then
       start=$SECONDS
       mkdir -p "$reference"
       git ls-files -z | xargs -0 cp --parents -t "$reference"
-      if make -C "$reference" -j"$jobs" "${targets[@]}" TB_JOBS="$build_jobs" TB_OPT="$build_opt" \
+      if make -C "$reference" -j"$jobs" "${targets[@]}" TB_JOBS="$build_jobs" TB_OPT="$build_opt" TB_COVERAGE= \
         TB_FLAGS="$tb_flags" > "$root/reference.log" 2>&1; then
         echo "reference builds ${targets[*]} took $((SECONDS - start)) s"
       else
