@@ -143,6 +143,16 @@ edge_modes           straight edges at 45° in both senses and steeper negative
 chroma_overlap       smooth luma under dense chroma texture at QP 22, one tile,
                      eight regions, so chroma of a region runs while luma of the
                      next region is decided (checked through bit-exact output)
+chain_nxn            1024×64 of mandelbrot and noise blocks with four tiles,
+                     150-cycle latency and 70 % TREADY at QP 3 and 16 (8-bit)
+                     or 13, 5 and −12 (10-bit), three seeds (fails unless
+                     most 8×8 nodes, and at least 64, choose NxN)
+chain_fire           the same content at QP 22 with 16×16 and 8×8 thresholds
+                     that fire next to NxN CUs and stream stalls of up to
+                     3,000 cycles (fails unless each threshold fires on some
+                     but not all nodes and at least 16 CUs choose NxN)
+chain_reset          a reset 3,000 to 23,000 cycles into an NxN-heavy job,
+                     then a new job
 cov_qp_sweep         4096×8 with four tiles and a map that raises the CTU QP by
                      one per CTU from one below the variant's minimum, so every
                      QP, the chroma QP table and both QP clips are used
@@ -156,7 +166,9 @@ cov_angles           512×128 with two tiles and a random map, stripes along the
 ===================  ====================================================================
 
 The long list (``make test-tb-long``) holds four-tile pictures over several
-CTU rows, random tests on eight seeds, the throughput runs and the RD-cost
+CTU rows, random tests on eight seeds, ``chain_random`` on eight seeds (picture
+size, tile columns, QP, delta-QP map, thresholds, backpressure, stalls and AXI
+latency drawn per seed), the throughput runs and the RD-cost
 runs. The throughput runs use 3840×256 with four tiles, 150-cycle latency and
 25 % TREADY deassertion, with thresholds off and with thresholds on that never
 fire. The steady-state window opens when the first CTU row has left both
@@ -254,7 +266,14 @@ DR-09   ``dr09_qpy`` alternates the map between 0 and +4 at every CTU on
         The region QpY is compared with the model and with the structural
         QP prediction of section 1.2.
 DR-10   RDO unit test ``dr10`` (section 4.2).
-DR-11   Not measured, see section 7.
+DR-11   ``perf_4k_off`` and ``perf_4k_never`` count the nodes whose unsplit J
+        arrives after the last child's commit, per level and on both RDO
+        lanes (``PERF`` lines of the quadtree monitor).
+DR-20   ``perf_4k_off`` and ``chain_nxn`` print the wait from shortlist to RDO
+        request in their ``PERF`` lines.
+DR-22   ``chain_random`` seeds 64 and 68 (long list) and ``chain_fire`` seed
+        74 trip the neighbor manager's read-after-write assertion if a pass
+        reads a reference slot in the cycle of its write.
 DR-12   ``dr12_lead`` (1032×136, four tiles of four and five CTUs) with the
         tile-lead check of section 1.2.
 DR-13   ``reset_twice`` with the tag stepped by one per job.
@@ -305,6 +324,14 @@ slot for all tiles and planes.
 ``dr10`` measures a 4×4 request alone and again right behind a 32×32 request
 of another tile. The 4×4 behind the 32×32 must return within 8 cycles of its
 latency alone.
+
+Every 4×4 TU takes the one-beat fast path. ``dr10`` requires its data beat
+11 cycles and its response 12 cycles after the request. ``quad_burst`` sends
+40 luma and chroma 4×4 TUs of every tile back to back and requires 40 beats
+on 40 consecutive cycles. ``small_mix`` interleaves 4×4 and 8×8 TUs in the
+small lane, both back to back and spaced out, and ``reset_mid`` resets the
+datapath with 4 to 10 TUs in flight and sends new requests from the first
+cycle after the reset.
 
 ``full_rate`` writes the predictions of 32 luma 8×8 TUs and two luma 32×32
 TUs ahead and then sends the requests back to back, so both lanes run at
