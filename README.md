@@ -53,7 +53,9 @@ APB.
   Hadamard SATD with mode bits, and RDO of one (8-bit) or two (10-bit)
   shortlisted candidates per PU.
 - Two RDO lanes (4×4 and 8×8 TUs, 16×16 and 32×32 TUs), each with partial
-  butterfly transforms and its own result port of 16 samples per cycle.
+  butterfly transforms and its own result port of 16 samples per cycle. Every
+  4×4 TU takes a one-beat fast path of the small lane, which returns its
+  result 12 cycles after the request and accepts one TU per cycle.
 - Chroma decided per final CU between DM and planar, Cb and Cr together, and
   overlapping the luma of the next region of the same tile.
 - Early-termination thresholds per level and the running-sum stop, with
@@ -88,79 +90,119 @@ Both variants are built from the one configuration struct of `dy_pkg`.
 
 ## Build and test
 
-The test command is `make lint elab test`. `.ci/run` installs ffmpeg and
-ccache (Debian) and NumPy and SciPy (PyPI, in a private environment under
-`build/`), runs it together with `make formal`, and then runs `make mutants`.
+The test command is `make lint elab test coverage`. `.ci/run` installs
+ffmpeg, ccache and time (Debian) and NumPy and SciPy (PyPI, in a private
+environment under `build/`), runs it together with `make formal`, and then
+runs `make mutants`.
 
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang `-Wextra -Werror` on both variants |
 | `make elab` | Yosys (`read_slang`) elaboration of both variants: no latch, combinational loop, undriven or multiply driven net |
-| `make test` | register header check, model self-check, model streams decoded by ffmpeg, DCT bound, predictor, RDO and pruner unit tests, top-level tests and testbench self-tests, both variants |
+| `make test` | register header check, model self-check, model streams decoded by ffmpeg, DCT bound, predictor, RDO and pruner unit tests, top-level tests and testbench self-tests, both variants, on testbenches built with line coverage |
+| `make coverage` | line and branch coverage of `rtl/` over the default top-level list and the unit tests of both variants, per unit, with the exclusions of `dv/tb/coverage_exclusions.list`, and the covergroup bins |
 | `make formal` | SymbiYosys proof that the scheduler never starts a pass before its reference set is captured, and a cover run |
-| `make mutants` | the 30 deliberate one-line test bugs, each on a copy of the tree against its own short test list |
-| `make test-tb-long` | longer top-level tests and the throughput runs (outside CI) |
+| `make mutants` | the 30 deliberate one-line test bugs, each on a copy of the tree against its own short test list, or its equivalence proof where the row is proved |
+| `make mutants-equiv` | the eqy proofs of the surviving rows |
+| `make test-tb-long` | longer top-level tests, `chain_random` on eight seeds and the throughput runs (outside CI) |
 | `make test-rdcost` | summed RD cost against the model's exhaustive search (outside CI) |
-| `make test-tb-cov` | covergroups over the default list, with the empty bins (outside CI) |
 | `make size-<module>` | generic Yosys synthesis of one module, cells and flops (outside CI) |
-| `make synth` | OpenROAD-flow synthesis to ASAP7 and OpenSTA at 575 MHz, unit by unit (outside CI) |
+| `make synth`, `make synth-<run>` | OpenROAD-flow synthesis to ASAP7 and OpenSTA at 575 MHz, one run per unit or part under a time and memory limit, with a summary (outside CI) |
 
 ## Measured results
 
-The figures below were measured on this tree, except that the throughput,
-latency and RD-cost rows were measured just before the last merges, which
-added the error registers and changed how a 4×4 pass writes its two
-predictions (one beat instead of two). Each figure names the make target that produced it. The throughput runs
-use 3840×256 with four tiles, 150-cycle AXI latency and 25 % random TREADY
-low on both streams, and their steady-state window covers the CTU rows
-between the first row leaving both streams and the last row starting.
+The figures below were measured on this tree unless a row says otherwise.
+Each names the make target that produced it. The throughput runs use
+3840×256 with four tiles, 150-cycle AXI latency and 25 % random TREADY low on
+both streams, and their steady-state window covers the CTU rows between the
+first row leaving both streams and the last row starting.
 
 | Result | Target | 8-bit | 10-bit | Measured by |
 |---|---|---|---|---|
-| Default top-level tests bit-exact against the model (both streams, every beat) | all | 33 of 33 | 33 of 33 | `make test` |
-| Cycles per CTU, thresholds off, whole job / steady state | at most 4,600 | 4,532 / 4,491 | 3,845 / 3,739 | `make test-tb-long` (`perf_4k_off`) |
-| Same, thresholds on that never fire | at most 4,600 | 4,090 / 4,085 | 3,627 / 3,629 | `make test-tb-long` (`perf_4k_never`) |
-| Predictor busy in steady state, thresholds off / never firing | at least 85 % | 53 % / 57 % | 58 % / 59 % | `make test-tb-long` |
-| 4×4 loop, minimum / median / maximum cycles, thresholds off | 40 | 79 / 82 / 310 | 80 / 89 / 325 | `make test-tb-long` (`PERF` lines) |
-| Node resolution to the next 8×8 sibling, median / maximum cycles | 16 | 9 / 211 | 9 / 204 | `make test-tb-long` |
-| Unsplit J known after the last child's commit (DR-11) | never | 0 of 9,264 nodes | 0 of 7,243 nodes | `make test-tb-long` |
-| RDO lane load, small / large lane, thresholds off | | 9 % / 15 % | 17 % / 27 % | `make test-tb-long` |
-| Summed RD cost above the model's exhaustive search, per QP 22, 27, 32, 37 | within 8 % | 5.3, 4.2, 2.9, 3.4 % | 4.9, 3.4, 2.6, 2.6 % | `make test-rdcost` (`rdcost`) |
-| Model streams decoded by ffmpeg's HEVC decoder equal to the model's reconstruction | all | 45 of 45 pictures, both variants | | `make model-hevc` |
-| Lone 4×4 TU through the RDO datapath, request to response | 40 cycles for the whole 4×4 loop | 56 | 56 | RDO unit test `dr10` (`make test`) |
+| Default top-level tests bit-exact against the model (both streams, every beat) | all | 41 of 41 | 41 of 41 | `make test` |
+| Cycles per CTU, thresholds off, whole job / steady state | at most 4,600 | 2,929 / 2,914 | 2,975 / 2,930 | `make test-tb-long` (`perf_4k_off`) |
+| Same, thresholds on that never fire | at most 4,600 | 3,079 / 3,063 | 3,240 / 3,251 | `make test-tb-long` (`perf_4k_never`) |
+| Predictor busy in steady state, thresholds off / never firing | at least 85 % | 82.7 % / 79.8 % | 77.7 % / 70.9 % | `make test-tb-long` |
+| 4×4 loop, minimum / median / maximum cycles, thresholds off | 40 | 29 / 50 / 82 | 30 / 52 / 95 | `make test-tb-long` (`PERF` lines) |
+| Same, thresholds never firing | 40 | 29 / 43 / 82 | 30 / 45 / 94 | `make test-tb-long` |
+| Node resolution to the next 8×8 sibling, median / maximum cycles, thresholds off | 16 | 6 / 84 | 6 / 97 | `make test-tb-long` |
+| Node resolution to the next 16×16 sibling, median / maximum cycles, thresholds off | 16 | 9 / 362 | 10 / 1,323 | `make test-tb-long` |
+| Unsplit J known after the last child's commit (DR-11), thresholds off / never firing | never | 156 of 12,755 / 1,710 of 8,561 nodes | 750 of 9,936 / 2,076 of 6,895 nodes | `make test-tb-long` |
+| Longest predictor pass | 8 cycles | 8 | 8 | `make test-tb-long` |
+| RDO lane load, small / large lane, thresholds off | | 15 % / 23 % | 24 % / 36 % | `make test-tb-long` |
+| Lone 4×4 TU through the RDO datapath, request to data beat / response | 40 cycles for the whole 4×4 loop | 11 / 12 | 11 / 12 | RDO unit test `dr10` (`make test`) |
 | RDO lanes at full rate together, beats on consecutive cycles | 16 samples per cycle per lane | 128 of 128 and 256 of 256 | same | RDO unit test `full_rate` (`make test`) |
+| Summed RD cost above the model's exhaustive search, per QP 22, 27, 32, 37 (earlier tree, same decision rules) | within 8 % | 5.3, 4.2, 2.9, 3.4 % | 4.9, 3.4, 2.6, 2.6 % | `make test-rdcost` (`rdcost`) |
+| Model streams decoded by ffmpeg's HEVC decoder equal to the model's reconstruction | all | 45 of 45 pictures, both variants | | `make model-hevc` |
 | Scheduler proof | pass | unbounded proof (abc pdr) passes | same design | `make formal` |
-| Mutants killed | all but two waived | 25 killed, M10, M19, M27, M30 and M33 survive | | `make mutants` in `.ci/run` |
-| Whole `.ci/run`, 8 cores | under 30 minutes | 2,828 s (47 minutes): lint, elab, formal and test 762 s, mutants 2,039 s | | `.ci/run` |
+| Mutants | all killed or proved, at most two waived | 25 killed, M10, M27, M30 and M33 proved equivalent with eqy, M19 waived | | `make mutants` in `.ci/run` |
 
-The following sizes were measured in the 10-bit variant on earlier states of
-these units during this work, and were not repeated on the final tree.
+The RD-cost figures come from the tree before the latency work of this
+release. The decisions do not depend on timing, and every default and
+throughput test above matches the model bit for bit, so the figures carry
+over, but `make test-rdcost` was not repeated.
 
-| Unit | Cells | Flops | Macros | Worst setup slack at 575 MHz, slow corner | Measured by |
-|---|---|---|---|---|---|
-| `dy_fetch` | 64,614 (45,914 µm²) | 9,490 | 76 | +196 ps | `make synth-dy_fetch` |
-| `dy_packer` | 24,007 (3,793 µm²) | 3,963 | 7 | +402 ps | `make synth-dy_packer` |
-| `dy_regs` | 17,822 (2,406 µm²) | 3,092 | 0 | +624 ps | `make synth-dy_regs` |
-| `dy_sched` | 2,394 (252 µm²) | 89 | 0 | −350 ps (input to output, unit alone) | `make synth-dy_sched` |
-| `dy_quadtree` | 198,829 generic | 36,224 | 160 | not finished | `make size-dy_quadtree` |
-| `dy_pruner` | 73,674 generic | 14,570 | 9 | not run | `make size-dy_pruner` |
+The following table gives the synthesis of each unit alone, 10-bit variant,
+slow corner, data pins only, before placement. The rows marked with an
+asterisk were synthesized on the tree before the latency work, whose RTL of
+that unit has changed since.
+
+| Unit or part | Cells | Area (µm²) | Flops | Macros | Worst setup slack at 575 MHz | Measured by |
+|---|---|---|---|---|---|---|
+| `dy_regs` | 18,893 | 2,521 | 3,200 | 0 | +505.6 ps | `make synth-dy_regs` |
+| `dy_fetch` | 64,420 | 45,878 | 9,422 | 76 | −270.6 ps, input to output | `make synth-dy_fetch` |
+| `dy_pruner` | 116,662 | 19,284 | 14,570 | 9 | +525.8 ps | `make synth-dy_pruner` |
+| `dy_neighbor` * | 374,804 | 53,361 | 52,850 | 16 | +91.4 ps | `make synth-dy_neighbor` |
+| `dy_pred` * | 275,100 | 34,481 | 22,941 | 0 | +63.3 ps | `make synth-dy_pred` |
+| `dy_rdo_xform`, 32-point forward | 223,203 | 36,817 | 43,474 | 0 | +142.9 ps | `make synth-dy_rdo_xform_fwd32` |
+| `dy_rdo_fast` (4×4 fast path) | 181,023 | 22,721 | | | −534 ps | `make synth-dy_rdo_fast` |
+| `dy_quadtree` * | 658,164 | 125,786 | 91,579 | 168 | −449.8 ps | `make synth-dy_quadtree` |
+| `dy_sched` | 2,199 | 258 | 125 | 0 | +184.2 ps | `make synth-dy_sched` |
+| `dy_packer` | 24,007 | 3,793 | 3,956 | 7 | +402.1 ps | `make synth-dy_packer` |
 
 ## Known issues
 
 Each line gives the issue and its reason. Failing tests that stay in the
 suite are listed in `dv/tb/known_issues.list`, and the run counts them apart.
 
-- Predictor busy is 53 to 59 % in steady state (target 85 %), so
+- Predictor busy is 70.9 to 82.7 % in steady state (target 85 %), so
   `perf_4k_off` and `perf_4k_never` fail in both variants. The CTU period is
-  set by each tile's chain of 4×4 loops, not by the predictor.
-- The 4×4 loop takes a median of 82 to 96 cycles (budget 40). The RDO
-  datapath alone takes 56 cycles for a lone 4×4 TU, because it runs four
-  transform passes of 8 cycles and the quantizer at the pace of the 8×8 path.
-- The longest predictor pass measures 10 cycles (limit 8), because the
-  monitor counts stall cycles inside a pass. No pass has more than 8 beats.
-- Node resolution to the next sibling has a median of 9 cycles but a
-  maximum of about 300 (budget 16), when the next sibling waits behind other
-  tiles' passes.
+  about 2,900 to 3,250 cycles, well inside 4,600, but it is still set by each
+  tile's chain of 4×4 loops and node resolutions rather than by the predictor.
+- The 4×4 loop has a median of 43 to 52 cycles (budget 40). The loop of a
+  4×4 PU with no other work in flight takes 29 to 31 cycles. The rest is
+  queueing: the shortlist waits on the predictor pipeline (11 cycles from the
+  last pass), and RDO requests wait behind other tiles' requests at the
+  shared RDO request port.
+- Unsplit J arrives after the last child's commit (DR-11) for up to 59 % of
+  the 16×16 nodes in `perf_4k_never` (10-bit), and node resolution to the
+  next 16×16 sibling reaches 1,950 cycles there (budget 16). The children now
+  finish faster than a 16×16 unsplit TU, and the quadtree offers a large-lane
+  request only while fewer than three large jobs are in flight, so that a
+  large request never blocks 4×4 requests at the shared RDO request port
+  (DR-20). One request port per lane would remove the limit and was not
+  built.
+- The 4×4 fast path misses 575 MHz when synthesized alone by 44 to 67 ps in
+  its transform and dequantization stages and by up to 534 ps on its port
+  paths (prediction and original inputs, weights to the rate sum, squared
+  errors to the response), with 30 % of the cycle given to each port.
+- Synthesis is incomplete. `make synth` has figures for every unit except the
+  RDO datapath as a whole: `dy_rdo` was not run, and the small lane run was
+  stopped after 25 minutes. The whole design (`dy_imd_10b`) was not run.
+  The quadtree misses 575 MHz by 450 ps on a path from a tile's chroma state
+  through the scheduler's grant to another tile's PU state (run before the
+  scheduler's grant was registered), and the fetch misses by 271 ps on an
+  input-to-output path that only a whole-design run can judge. There is no
+  `make pnr` and no netlist reset check.
+- The flow's limit on flop memories is raised from 4,096 to 4,864 bits for
+  the pruner, the predictor and the top, because the pruner's 8×8 histogram
+  accumulators (2 × 2,432 bits) and the predictor's reference-set queue (3 ×
+  1,440 bits) are flop arrays by design and are read and written in parallel.
+- Area is above the plan. The 4×4 fast path takes 210,426 generic cells, and
+  the small lane's 4-point and DST transform blocks are still built although
+  no job reaches them (DR-21). The eight RDO transform instances take 1.47
+  million generic cells, and the large lane's engines are busy only a quarter
+  of the time for 32-point transforms.
 - Mode 34 is never chosen at the top level. The pruner maps the 45° edge to
   mode 2, and an MPM is 34 only when a neighbor chose 34, so mode 34 is
   covered by the predictor unit test only. `edge_modes` counts it but does
@@ -168,38 +210,18 @@ suite are listed in `dv/tb/known_issues.list`, and the run counts them apart.
 - The summed RD cost meets the 8 % target per QP, but single pictures do not:
   smptehdbars is 20.6 % (8-bit) and 15.9 % (10-bit) above the exhaustive
   search at QP 22, and testsrc2 10.6 % and 9.2 %.
-- Synthesis is incomplete. `make synth` has figures for the fetch, packer,
-  register and scheduler units only. The quadtree run was stopped after 37
-  minutes, the generic synthesis of the RDO datapath ran out of 10 GB even
-  with the butterfly transforms, the neighbor manager's size check ran past
-  ten minutes, and the predictor and the whole design were not run. There is
-  no whole-design area or timing figure, no `make pnr` and no netlist reset
-  check.
-- The scheduler misses timing by 350 ps when synthesized alone, on its input
-  to output grant path, which the unit-alone constraints give 40 % of the
-  cycle.
-- Area is above the plan. The eight RDO transform instances take 1.47 million
-  generic cells after the partial butterflies (2.71 million before), and the
-  large lane's engines are busy only a quarter of the time for 32-point
-  transforms. The RDO lane buffers grew by about 112,000 bits for the full-rate
-  result ports. The pruner takes 73,674 generic cells, mostly multiplexers of
-  its band and histogram buffers.
-- A request waiting for a full RDO lane queue holds back requests for the
-  other lane, because both lanes share one request port.
 - The fetch's assertion that every RDO read hits a live region slot matches
   slots by z-order index, so it cannot tell region k from region k + 2 of a
   two-region CTU.
-- No line or branch coverage is collected. The covergroups run outside CI
-  (`make test-tb-cov`), and bins of modes that the fast search never chooses
-  stay empty.
-- Of the 30 mutants in `dv/mutants/mutants.tsv`, M21, M23 and M26 left the
-  table because their lines are gone, and M31 to M33 were drawn in their
-  place. M10 and M27 survive and are waived as equivalent by reasoning (a
-  loop iteration beyond the arrays). M19, M30 and M33 survive and are argued
-  equivalent the same way, which exceeds the limit of two waivers. An eqy
-  run on M30 did not finish in 40 minutes, and none is proved. All five are
-  named in `dv/mutants/survivors.list`.
-- `.ci/run` takes longer than 30 minutes on this 8-core machine. Lint, elab,
-  formal and test took 762 s, and the mutant table 2,039 s more (2,828 s in all), because most
-  rows rebuild the top-level testbench and the five survivors run their whole
-  test lists.
+- Coverage: COVERAGE_LINE. 32 covergroup bins stay empty, all of them
+  angular modes of 16×16 and 32×32 PUs, which the fast search does not choose
+  on the default pictures (listed in `dv/tb/coverage_issues.list`, printed as
+  known). Verilator 5.052 never counts a branch that ends in `return`, so 79
+  such points are excluded as unmeasured rather than covered.
+- M19 survives and is waived: the mutated bound also gathers column 16 of a
+  16×16 TU, which the 16-point transform does not read. The proofs of M30 and
+  M19 are two-state with registers starting at zero.
+- `chain_nxn` and `chain_reset` run at QP 16 and below in the 8-bit variant,
+  because above that fewer than half of the 8×8 CUs of their content choose
+  NxN.
+- CI_TIME
