@@ -213,7 +213,7 @@ suite are listed in `dv/tb/known_issues.list`, and the run counts them apart.
 - The fetch's assertion that every RDO read hits a live region slot matches
   slots by z-order index, so it cannot tell region k from region k + 2 of a
   two-region CTU.
-- Coverage: COVERAGE_LINE. 32 covergroup bins stay empty, all of them
+- Coverage is 100 % of lines and 99.6 % of branches of `rtl/` after 204 excluded points (`make coverage`). Five branches stay unhit: the retire of a larger shortlist in the cycle of a 4×4 shortlist, two `open_done` else arms and a commit branch of the quadtree, and the bit saturation of the 4×4 fast path. Also, 32 covergroup bins stay empty, all of them
   angular modes of 16×16 and 32×32 PUs, which the fast search does not choose
   on the default pictures (listed in `dv/tb/coverage_issues.list`, printed as
   known). Verilator 5.052 never counts a branch that ends in `return`, so 79
