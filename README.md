@@ -169,9 +169,9 @@ suite are listed in `dv/tb/known_issues.list`, and the run counts them apart.
   `perf_4k_off` and `perf_4k_never` fail in both variants. The CTU period is
   about 2,900 to 3,250 cycles, well inside 4,600, but it is still set by each
   tile's chain of 4×4 loops and node resolutions rather than by the predictor.
-- The 4×4 loop has a median of 43 to 52 cycles (budget 40). The loop of a
-  4×4 PU with no other work in flight takes 29 to 31 cycles. The rest is
-  queueing: the shortlist waits on the predictor pipeline (11 cycles from the
+- The 4×4 loop has a median of 43 to 52 cycles (budget 40). In `cov_qp_sweep`,
+  a picture eight rows high where few PUs compete, the 8-bit median is 31
+  cycles and the minimum 29. The rest is queueing: the shortlist waits on the predictor pipeline (11 cycles from the
   last pass), and RDO requests wait behind other tiles' requests at the
   shared RDO request port.
 - Unsplit J arrives after the last child's commit (DR-11) for up to 59 % of
