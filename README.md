@@ -136,6 +136,8 @@ first row leaving both streams and the last row starting.
 | Model streams decoded by ffmpeg's HEVC decoder equal to the model's reconstruction | all | 45 of 45 pictures, both variants | | `make model-hevc` |
 | Scheduler proof | pass | unbounded proof (abc pdr) passes | same design | `make formal` |
 | Mutants | all killed or proved, at most two waived | 25 killed, M10, M27, M30 and M33 proved equivalent with eqy, M19 waived | | `make mutants` in `.ci/run` |
+| Whole `.ci/run`, 8 cores | under 30 minutes | 1,908 s: lint, elab, formal, test and coverage 1,042 s, mutants 865 s | | `.ci/run` |
+| Line and branch coverage of `rtl/`, both variants merged | 90 % | 100 % of lines, 99.6 % of branches, 204 points excluded | | `make coverage` |
 
 The RD-cost figures come from the tree before the latency work of this
 release. The decisions do not depend on timing, and every default and
@@ -156,7 +158,7 @@ that unit has changed since.
 | `dy_pred` * | 275,100 | 34,481 | 22,941 | 0 | +63.3 ps | `make synth-dy_pred` |
 | `dy_rdo_xform`, 32-point forward | 223,203 | 36,817 | 43,474 | 0 | +142.9 ps | `make synth-dy_rdo_xform_fwd32` |
 | `dy_rdo_fast` (4×4 fast path) | 181,023 | 22,721 | | | −534 ps | `make synth-dy_rdo_fast` |
-| `dy_quadtree` * | 658,164 | 125,786 | 91,579 | 168 | −449.8 ps | `make synth-dy_quadtree` |
+| `dy_quadtree` | 676,355 | 127,779 | 92,230 | 168 | −600.1 ps | `make synth-dy_quadtree` |
 | `dy_sched` | 2,199 | 258 | 125 | 0 | +184.2 ps | `make synth-dy_sched` |
 | `dy_packer` | 24,007 | 3,793 | 3,956 | 7 | +402.1 ps | `make synth-dy_packer` |
 
@@ -189,10 +191,12 @@ suite are listed in `dv/tb/known_issues.list`, and the run counts them apart.
 - Synthesis is incomplete. `make synth` has figures for every unit except the
   RDO datapath as a whole: `dy_rdo` was not run, and the small lane run was
   stopped after 25 minutes. The whole design (`dy_imd_10b`) was not run.
-  The quadtree misses 575 MHz by 450 ps on a path from a tile's chroma state
-  through the scheduler's grant to another tile's PU state (run before the
-  scheduler's grant was registered), and the fetch misses by 271 ps on an
-  input-to-output path that only a whole-design run can judge. There is no
+  The quadtree misses 575 MHz by 600 ps from the job descriptor input
+  (static while a job runs) to the scheduler's burst lock, by 458 ps on a new
+  input-to-output path from the shortlist to the RDO request, which leaves in
+  the shortlist's cycle, and by 349 ps from a tile's walk state to the commit
+  arbiter. The fetch misses by 271 ps on an input-to-output path that only a
+  whole-design run can judge. There is no
   `make pnr` and no netlist reset check.
 - The flow's limit on flop memories is raised from 4,096 to 4,864 bits for
   the pruner, the predictor and the top, because the pruner's 8×8 histogram
@@ -224,4 +228,8 @@ suite are listed in `dv/tb/known_issues.list`, and the run counts them apart.
 - `chain_nxn` and `chain_reset` run at QP 16 and below in the 8-bit variant,
   because above that fewer than half of the 8×8 CUs of their content choose
   NxN.
-- CI_TIME
+- `.ci/run` takes 1,908 s (32 minutes) on this 8-core machine, over the
+  30-minute limit: lint, elab, formal, test and coverage 1,042 s, the mutant
+  table 865 s. It used 11,919 CPU seconds, so a 2-core machine needs about
+  100 minutes. Line coverage makes the top-level testbench build and its runs
+  30 to 60 % slower.
