@@ -102,11 +102,25 @@ the current CTU. With ``a`` and ``b`` the two neighbor modes:
 3.2 Candidate list
 ------------------
 
-The candidate list is planar, DC, the pruner modes P0 and P1 of the PU's block
-(section 11), then MPM 0, MPM 1 and MPM 2, in that order, with any mode already
-in the list dropped, cut at six entries. A 4×4 PU uses its 8×8 block's pruner
-modes. A block has zero, one or two pruner modes, so the list holds three to
-six entries.
+Every PU has a candidate list of exactly six distinct modes. The list is
+filled from the offers below, taken in order. An offer equal to a mode already
+in the list is dropped, and filling stops at six entries.
+
+1. Planar (0) and DC (1).
+2. The pruner modes of the PU's block (section 11): P0, then mode 34 when P0
+   is 2, then P1, then mode 34 when P1 is 2.
+3. MPM 0, MPM 1 and MPM 2.
+4. For each of P0, P1 and MPM 0 that exists and is angular, in that order,
+   the adjacent modes ``m − 1`` and ``m + 1``. The mode below 2 is 34 and the
+   mode above 34 is 2.
+5. The fixed modes 26, 10, 18, 2 and 34.
+
+A 4×4 PU uses its 8×8 block's pruner modes. A block without pruner modes
+offers nothing in steps 2 and 4 for them. Step 5 alone holds five angular
+modes, so the list always reaches six entries. Mode 34 follows a pruner mode
+of 2 because both modes describe the 45° direction, which the pruner bins as
+mode 2 (section 11.2). The two differ in which reference samples they read,
+and this matters at tile and picture edges.
 
 3.3 Mode bits
 -------------
