@@ -7,14 +7,17 @@
 # tests column is a comma-separated list of "bench test seed" or "test seed",
 # for example "unit-rdo-8b dr10 4, sweep 1, tb-8b smoke 1". The mutated line
 # is found by its old text, nearest to the recorded line. Each mutant is
-# applied to a fresh copy of the tree under build/mutants/, each bench is
-# built once there, and the tests run in order until one kills. A failing
-# test, the cycle watchdog included, kills the mutant. A build error or a
-# wall-clock time-out is no kill. A row that survivors.list names as proved
-# runs its eqy proof instead of its tests, and a waived or open survivor is
-# reported and does not fail the run. MUTANT_SEARCH=FILE runs the "bench test seed"
-# lines of FILE instead, to find the test of a new row. MUTANT_CHECK=1 only
-# finds each row's line, to list the rows that are gone.
+# applied to a copy of the tree under build/mutants/, either its own copy or
+# the shared copy in which it sits behind a switch, each bench is built once
+# there, and the tests run in order until one kills. A failing test, the
+# cycle watchdog included, kills the mutant. A build error or a wall-clock
+# time-out is no kill. A row that survivors.list names as proved runs its eqy
+# proof instead of its tests, and a waived or open survivor is reported and
+# does not fail the run. MUTANT_SEARCH=FILE runs the "bench test seed" lines
+# of FILE instead, to find the test of a new row. MUTANT_CHECK=1 only finds
+# each row's line, to list the rows that are gone. MUTANT_PLAIN=1 gives every
+# row its own copy, and MUTANT_SKIP_WAIVED=1 reports waived rows without
+# running their tests.
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 
@@ -25,15 +28,14 @@ root=build/mutants${MUTANT_CHECK:+_check}
 results=$root/results
 cores=$(nproc)
 
-# Mutant benches are compiled without optimization, which costs little on
-# their short tests. Each generated C++ file is compiled on its own
-# (--output-groups 0), so the compiler cache serves every file of a copy that
-# the mutated line leaves unchanged, and a copy costs mostly its verilation,
-# which is single-threaded. So as many rows run as there are cores.
+# Mutant benches are built with the flags of the product's own benches, so
+# the compiler cache that the test stage filled serves every generated C++
+# file that the mutated line leaves unchanged. Each file is compiled on its
+# own (--output-groups 0 in TB_FLAGS), and a copy costs mostly its
+# verilation, which is single-threaded. So as many rows run as there are
+# cores.
 jobs=${MUTANT_JOBS:-$cores}
 build_jobs=${MUTANT_BUILD_JOBS:-2}
-build_opt=${MUTANT_OPT:--O0}
-tb_flags="$(make -s --no-print-directory --eval='mutant-flags: ; $(info $(value TB_FLAGS))' mutant-flags) --output-groups 0"
 max_waived=2
 
 # Mutant copies differ in one line, so most generated C++ is shared through
@@ -70,24 +72,29 @@ bench_build() {
   esac
 }
 
+# Line of the old text in the tree, nearest to the recorded number
+find_line() {
+  local file=$1 line=$2 old=$3
+  [[ -f "$file" ]] || return 0
+  awk -v old="$old" -v want="$line" '
+    { text = $0; sub(/^[ \t]+/, "", text) }
+    text == old { d = NR - want; if (d < 0) d = -d; if (best == "" || d < bestd) { best = NR; bestd = d } }
+    END { print best }' "$file"
+}
+
 run_one() {
   local id=$1 unit=$2 file=$3 line=$4 old=$5 new=$6 tests=$7
   local work=$root/$id
   local start=$SECONDS
   mkdir -p "$work"
-  git ls-files -z | xargs -0 cp --parents -t "$work"
 
-  if [[ ! -f "$work/$file" ]]; then
+  if [[ ! -f "$file" ]]; then
     echo "$id gone ($file no longer exists)" > "$results/$id"
     return
   fi
 
-  # Locate the line by its text, nearest to the recorded number
   local found
-  found=$(awk -v old="$old" -v want="$line" '
-    { text = $0; sub(/^[ \t]+/, "", text) }
-    text == old { d = NR - want; if (d < 0) d = -d; if (best == "" || d < bestd) { best = NR; bestd = d } }
-    END { print best }' "$work/$file")
+  found=$(find_line "$file" "$line" "$old")
   if [[ -z "$found" ]]; then
     echo "$id gone (old text no longer in $file)" > "$results/$id"
     return
@@ -100,7 +107,6 @@ run_one() {
 
   # A proved row runs its proof on the same line instead of its tests
   if [[ "$proved" == *" $id "* && -z "${MUTANT_SEARCH:-}" ]]; then
-    rm -rf "$work"
     if bash dv/mutants/equiv.sh "$id" > "$root/$id.equiv.log" 2>&1; then
       echo "$id proved $((SECONDS - start)) s, eqy" > "$results/$id"
     else
@@ -109,12 +115,31 @@ run_one() {
     return
   fi
 
-  MUTANT_NEW="$new" awk -v n="$found" '
-    NR == n {
-      indent = $0; sub(/[^ \t].*$/, "", indent)
-      print indent ENVIRON["MUTANT_NEW"]; next
-    }
-    { print }' "$work/$file" > "$work/$file.mutant" && mv "$work/$file.mutant" "$work/$file"
+  # A waived row cannot fail the run when it survives, so CI may leave its
+  # tests out (MUTANT_SKIP_WAIVED=1)
+  if [[ "$waived_ids" == *" $id "* && -n "${MUTANT_SKIP_WAIVED:-}" ]]; then
+    echo "$id waived-not-run $((SECONDS - start)) s" > "$results/$id"
+    return
+  fi
+
+  # A switched row runs on the shared copy with its switch on, any other row
+  # on a copy of its own. A changed declaration reaches the model's header,
+  # so such a copy misses the compiler cache on every file and is compiled
+  # without optimization, which costs less than the slower test.
+  local tree=$work args="" opt=""
+  [[ "$old" =~ ^(localparam|parameter)[[:space:]] ]] && opt=-O0
+  if [[ "$switched" == *" $id "* ]]; then
+    tree=$shared
+    args="+MUTANT=$((10#${id#M}))"
+  else
+    git ls-files -z | xargs -0 cp --parents -t "$work"
+    MUTANT_NEW="$new" awk -v n="$found" '
+      NR == n {
+        indent = $0; sub(/[^ \t].*$/, "", indent)
+        print indent ENVIRON["MUTANT_NEW"]; next
+      }
+      { print }' "$work/$file" > "$work/$file.mutant" && mv "$work/$file.mutant" "$work/$file"
+  fi
 
   # The row's tests, tried in order until one kills. An entry of two words
   # runs on the bench of the entry before it.
@@ -143,9 +168,13 @@ run_one() {
       echo "$id unparsed (bench $bench)" > "$results/$id"
       return
     fi
-    if [[ "$built" != *" $bench "* ]]; then
-      if ! make -C "$work" "$target" TB_JOBS="$build_jobs" TB_OPT="$build_opt" TB_FLAGS="$tb_flags" TB_COVERAGE= \
-        >> "$work/build.log" 2>&1; then
+    if [[ "$tree" == "$shared" ]]; then
+      if [[ ! -f "$root/shared_$bench.ok" ]]; then
+        echo "$id shared-copy-failed $((SECONDS - start)) s ($bench)" > "$results/$id"
+        return
+      fi
+    elif [[ "$built" != *" $bench "* ]]; then
+      if ! make -C "$work" "$target" TB_JOBS="$build_jobs" TB_OPT="$opt" >> "$work/build.log" 2>&1; then
         echo "$id build-error $((SECONDS - start)) s" > "$results/$id"
         return
       fi
@@ -153,10 +182,11 @@ run_one() {
     fi
 
     echo "$test $seed" > "$work/test.list"
-    rm -rf "$work/build/mutant_logs"
-    if (cd "$work" && bash dv/scripts/run_tests.sh "$binary" test.list build/mutant_logs) >> "$work/test.log" 2>&1; then
+    rm -rf "$work/logs"
+    if (cd "$tree" && TEST_ARGS="$args" bash dv/scripts/run_tests.sh "$binary" "$OLDPWD/$work/test.list" \
+      "$OLDPWD/$work/logs") >> "$work/test.log" 2>&1; then
       continue
-    elif grep -q "wall-clock limit" "$work"/build/mutant_logs/*.log; then
+    elif grep -q "wall-clock limit" "$work"/logs/*.log; then
       outcome=timeout
     else
       outcome=killed
@@ -167,20 +197,18 @@ run_one() {
 }
 
 # Proofs first, beside the reference builds, then the longest rows: listed
-# survivors that run a whole top-level list, a top-level bench that only one
-# row builds and so builds without the cache, the other top-level rows, and
-# unit rows
+# survivors that run a whole top-level list, rows that build the top-level
+# testbench, and rows of a unit testbench
 rows=$(awk -F '\t' -v proved="$proved" -v listed="$waived_ids $open_ids" '
   $1 ~ /^M[0-9]+$/ {
     line[NR] = $0
     split($7, first, " ")
     bench[NR] = first[1]
-    if (!index(proved, " " $1 " ")) count[first[1]]++
   }
   END {
     for (n in line) {
       split(line[n], field, "\t")
-      rank = (bench[n] ~ /^tb-/) ? (count[bench[n]] > 1 ? 3 : 2) : 4
+      rank = (bench[n] ~ /^tb-/) ? 3 : 4
       if (index(listed, " " field[1] " ") && field[7] ~ /tb-/) rank = 1
       if (index(proved, " " field[1] " ") && ENVIRON["MUTANT_SEARCH"] == "") rank = 0
       printf "%d\t%d\t%s\n", rank, n, line[n]
@@ -195,34 +223,91 @@ selected() {
   return 0
 }
 
-# Reference builds of the original tree fill the compiler cache for the
-# copies. A bench gets one when the first tries of two or more selected rows
-# build it, because a single row gains nothing from it.
+# Rows whose fault is a choice between two expressions share one copy of
+# the tree, in which each sits behind its own switch (+MUTANT=number), so
+# that each bench of that copy is verilated and compiled once for all of
+# them. A row is switched when at least one other switched row starts on the
+# same bench. Every bench of the shared copy must pass the first test that a
+# row runs on it with all switches off, or its rows fail.
+shared=$root/shared
+switched=" "
+shared_benches=" "
+if [[ -z "${MUTANT_CHECK:-}${MUTANT_SEARCH:-}${MUTANT_PLAIN:-}" ]]; then
+  mkdir -p "$shared"
+  git ls-files -z | xargs -0 cp --parents -t "$shared"
+  while IFS=$'\t' read -r rank id unit file line old new tests; do
+    selected "$unit" "$id" && [[ $rank -gt 0 ]] || continue
+    found=$(find_line "$file" "$line" "$old")
+    [[ -n "$found" ]] && printf '%s\t%s\t%s\t%s\t%s\n' "$id" "$file" "$found" "$old" "$new"
+  done <<< "$rows" | python3 dv/mutants/switch.py "$shared" > "$root/switch.log"
+  candidates=$(awk '$2 == "switched" { print $1 }' "$root/switch.log")
+  firsts=$(while IFS=$'\t' read -r rank id unit file line old new tests; do
+    [[ " $candidates " == *" $id "* ]] && echo "$id ${tests%% *}"
+  done <<< "$rows")
+  switched=" $(awk '{ bench[$1] = $2; count[$2]++ } END { for (id in bench) if (count[bench[id]] > 1) printf "%s ", id }' \
+    <<< "$firsts")"
+  shared_benches=" $(while IFS=$'\t' read -r rank id unit file line old new tests; do
+    [[ "$switched" == *" $id "* ]] && tr ',' '\n' <<< "$tests" | awk 'NF == 3 { print $1 }'
+  done <<< "$rows" | sort -u | tr '\n' ' ')"
+  [[ "$shared_benches" == "  " ]] && shared_benches=" "
+  echo "shared copy: rows$switched on benches$shared_benches"
+fi
+
+# First entry of any switched row on a bench, the check of the shared copy
+first_test() {
+  while IFS=$'\t' read -r rank id unit file line old new tests; do
+    [[ "$switched" == *" $id "* ]] || continue
+    tr ',' '\n' <<< "$tests" | awk -v b="$1" '
+      NF == 3 { bench = $1 } NF == 3 && $1 == b { print $2, $3; exit }'
+  done <<< "$rows" | head -1
+}
+
+# The product's own benches fill the compiler cache for the copies. A bench
+# whose binary is older than any tracked file is built again first, in the
+# product's build folder, as make test would build it. The shared copy's
+# benches build after them.
 reference_pid=""
 if [[ -z "${MUTANT_CHECK:-}" ]]; then
   benches=$(while IFS=$'\t' read -r rank id unit file line old new tests; do
-    selected "$unit" "$id" && [[ $rank -gt 0 ]] && echo "${tests%% *}"
-  done <<< "$rows" | sort | uniq -c | awk '$1 >= 2 { print $2 }')
+    selected "$unit" "$id" && [[ $rank -gt 0 ]] && tr ',' '\n' <<< "$tests" | awk 'NF == 3 { print $1 }'
+  done <<< "$rows" | sort -u)
+  newest=$(git ls-files -z | xargs -0 ls -t 2> /dev/null | head -1)
   targets=()
   for bench in $benches; do
-    read -r target _ < <(bench_build "$bench") && targets+=("$target")
+    read -r target binary < <(bench_build "$bench") || continue
+    [[ -x "$binary" && "$binary" -nt "$newest" ]] || targets+=("$target")
   done
-  if [[ ${#targets[@]} -gt 0 ]]; then
-    reference=$root/reference
-    (
-      start=$SECONDS
-      mkdir -p "$reference"
-      git ls-files -z | xargs -0 cp --parents -t "$reference"
-      if make -C "$reference" -j"$jobs" "${targets[@]}" TB_JOBS="$build_jobs" TB_OPT="$build_opt" TB_COVERAGE= \
-        TB_FLAGS="$tb_flags" > "$root/reference.log" 2>&1; then
-        echo "reference builds ${targets[*]} took $((SECONDS - start)) s"
+  (
+    start=$SECONDS
+    if [[ ${#targets[@]} -eq 0 ]]; then
+      echo "reference builds: every bench is current"
+    elif make -j"$jobs" "${targets[@]}" TB_JOBS="$build_jobs" > "$root/reference.log" 2>&1; then
+      echo "reference builds ${targets[*]} took $((SECONDS - start)) s"
+    else
+      echo "reference builds failed, the rows build without them ($root/reference.log)"
+    fi
+    shared_targets=()
+    for bench in $shared_benches; do
+      read -r target _ < <(bench_build "$bench") && shared_targets+=("$target")
+    done
+    [[ ${#shared_targets[@]} -gt 0 ]] || exit 0
+    start=$SECONDS
+    make -C "$shared" -j"$jobs" -k "${shared_targets[@]}" TB_JOBS="$jobs" > "$root/shared.log" 2>&1
+    echo "shared copy builds took $((SECONDS - start)) s"
+    for bench in $shared_benches; do
+      read -r _ binary < <(bench_build "$bench")
+      read -r test seed < <(first_test "$bench")
+      echo "$test $seed" > "$root/shared_$bench.list"
+      if [[ -x "$shared/$binary" ]] && (cd "$shared" && bash dv/scripts/run_tests.sh "$binary" \
+        "$OLDPWD/$root/shared_$bench.list" "$OLDPWD/$root/shared_$bench") > "$root/shared_$bench.log" 2>&1; then
+        touch "$root/shared_$bench.ok"
+        echo "shared copy: $bench passes $test $seed with every switch off"
       else
-        echo "reference builds failed, the rows build without them ($root/reference.log)"
+        echo "shared copy: $bench FAILED to build or to pass $test $seed with every switch off ($root/shared_$bench.log)"
       fi
-      rm -rf "$reference"
-    ) &
-    reference_pid=$!
-  fi
+    done
+  ) &
+  reference_pid=$!
 fi
 
 # The reference builds hold one slot until the first row that needs them
@@ -267,6 +352,10 @@ for result in $(ls "$results" | sort -V); do
     proved)
       equivalent=$((equivalent + 1))
       echo "$id proved equivalent ($detail)"
+      ;;
+    waived-not-run)
+      excused=$((excused + 1))
+      echo "$id waived, tests not run (MUTANT_SKIP_WAIVED): $(grep "^$id[[:space:]]" "$survivors" | cut -f3-)"
       ;;
     survived)
       if [[ "$waived_ids" == *" $id "* ]]; then

@@ -3,8 +3,9 @@
 # cov_merge.sh : merge the coverage files of test lists
 # =============================================================================
 # Usage: cov_merge.sh MERGED [BINARY LIST LOG_DIR]...
-# Every "test seed" line of a list must have left LOG_DIR/test_seed.dat after
-# its binary was built, or the merge fails.
+# Every "test seed" line of a list must have left LOG_DIR/test_seed.dat
+# (test_seed_initN.dat with init:N) after its binary was built, or the merge
+# fails.
 set -uo pipefail
 
 merged="$1"
@@ -14,9 +15,10 @@ missing=0
 while [[ $# -ge 3 ]]; do
   binary="$1" list="$2" log_dir="$3"
   shift 3
-  while read -r test seed _; do
+  while read -r test seed options; do
     [[ -z "$test" || "$test" == \#* ]] && continue
-    file="$log_dir/${test}_${seed}.dat"
+    init=$(grep -o 'init:[0-9]*' <<< "$options")
+    file="$log_dir/${test}_${seed}${init:+_init${init#init:}}.dat"
     if [[ ! -s "$file" || ! "$file" -nt "$binary" ]]; then
       echo "ERROR: $file is missing or older than $binary"
       missing=$((missing + 1))

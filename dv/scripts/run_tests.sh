@@ -3,9 +3,10 @@
 # run_tests.sh : run a test list on a built testbench
 # =============================================================================
 # Usage: run_tests.sh BINARY LIST LOG_DIR [KNOWN_ISSUES], TEST_JOBS runs
-# that many tests at a time
-# A list line is "test seed" or "test seed xfail:TEXT". An xfail test must
-# exit non-zero and print TEXT. KNOWN_ISSUES lines are
+# that many tests at a time, and TEST_ARGS adds plusargs to every test
+# A list line is "test seed", followed by "init:N" to start the simulator's
+# random register contents from seed N rather than the test seed, and by
+# "xfail:TEXT" for a test that must exit non-zero and print TEXT. KNOWN_ISSUES lines are
 # "binary-name test signature reason", test "*" for every test of that
 # binary, "~" for a space in the signature. A failing test is counted as a
 # known issue only when every error line of its log holds the signature of a
@@ -35,10 +36,11 @@ trap 'rm -rf "$results"' EXIT
 
 # Runs one test and leaves its verdict line in the results folder
 run_one() {
-  local index=$1 test=$2 seed=$3 expect=$4
-  local log="$log_dir/${test}_${seed}.log" start=$SECONDS status result took
-  timeout "$limit" "$binary" "+TEST=$test" "+SEED=$seed" "+verilator+seed+$seed" \
-    "+verilator+rand+reset+2" "+verilator+coverage+file+$log_dir/${test}_${seed}.dat" \
+  local index=$1 test=$2 seed=$3 init=$4 expect=$5
+  local run="${test}_${seed}${init:+_init$init}"
+  local log="$log_dir/$run.log" start=$SECONDS status result took
+  timeout "$limit" "$binary" "+TEST=$test" "+SEED=$seed" "+verilator+seed+${init:-$seed}" \
+    "+verilator+rand+reset+2" "+verilator+coverage+file+$log_dir/$run.dat" ${TEST_ARGS:-} \
     > "$log" 2>&1
   status=$?
   took="$((SECONDS - start)) s"
@@ -55,6 +57,7 @@ run_one() {
   fi
   [[ $status -eq 124 ]] && echo "$name $test seed $seed: wall-clock limit of ${limit}s" >> "$log"
 
+  seed+="${init:+ init $init}"
   if [[ $result == pass ]]; then
     echo "PASS  $name $test $seed $took"
   elif [[ -n "$known" ]] && known_failure "$test" "$log"; then
@@ -68,10 +71,14 @@ run_one() {
 jobs=${TEST_JOBS:-1}
 index=0
 running=0
-while read -r test seed expect; do
+while read -r test seed options; do
   [[ -z "$test" || "$test" == \#* ]] && continue
+  init=""
+  [[ "$options" =~ (^| )init:([0-9]+) ]] && init=${BASH_REMATCH[2]}
+  expect=""
+  [[ "$options" == *xfail:* ]] && expect="xfail:${options#*xfail:}"
   index=$((index + 1))
-  run_one "$index" "$test" "$seed" "$expect" < /dev/null &
+  run_one "$index" "$test" "$seed" "$init" "$expect" < /dev/null &
   running=$((running + 1))
   if [[ $running -ge $jobs ]]; then
     wait -n

@@ -7,6 +7,7 @@ TB_JOBS        ?= 4
 TB_OPT         ?=
 TB_COVERAGE    ?= 1
 TB_FLAGS        = --binary --timing --assert --coverage-user -Wno-fatal -Wno-lint -Wno-style \
+                  --x-assign unique --x-initial unique --output-groups 0 \
                   $(if $(TB_COVERAGE),--coverage-line dv/tb/coverage.vlt) \
                   -j $(TB_JOBS) $(if $(TB_OPT),$(foreach opt,FAST SLOW GLOBAL,-MAKEFLAGS OPT_$(opt)=$(TB_OPT)))
 TB_RUN         := bash dv/scripts/run_tests.sh
@@ -47,12 +48,25 @@ for log in $(TB_BUILD)/logs_$(1)/perf_*.log; do \
 done > $(TB_BUILD)/perf_summary_$(1).txt; cat $(TB_BUILD)/perf_summary_$(1).txt
 endef
 
+# Every test of the default list again from two more random initial states,
+# seeds 1000 and 2000 above the test seed. Tests whose own lines already name
+# init seeds run them in make test.
+TB_INIT_LIST := $(TB_BUILD)/tests_init.list
+
+$(TB_INIT_LIST): dv/tb/tests.list
+	mkdir -p $(TB_BUILD)
+	awk 'NR == FNR { if (/init:/) done[$$1 " " $$2] = 1; next } \
+	  $$1 !~ /^#/ && NF >= 2 && !(($$1 " " $$2) in done) { \
+	    for (k = 1; k <= 2; k++) print $$1, $$2, "init:" ($$2 + 1000 * k) }' $< $< > $@
+
 # The throughput runs take several minutes each on a loaded machine
-test-tb-long: $(addprefix tb-build-,$(VARIANTS))
+test-tb-long: $(addprefix tb-build-,$(VARIANTS)) $(TB_INIT_LIST)
 	TEST_TIMEOUT=1800 $(TB_RUN) $(TB_BUILD)/tb_8b/dy_tb_8b dv/tb/tests_long.list $(TB_BUILD)/logs_8b $(TB_KNOWN); \
 	  status=$$?; $(call perf-summary,8b); exit $$status
 	TEST_TIMEOUT=1800 $(TB_RUN) $(TB_BUILD)/tb_10b/dy_tb_10b dv/tb/tests_long.list $(TB_BUILD)/logs_10b $(TB_KNOWN); \
 	  status=$$?; $(call perf-summary,10b); exit $$status
+	$(foreach variant,$(VARIANTS),$(TB_RUN) $(TB_BUILD)/tb_$(variant)/dy_tb_$(variant) $(TB_INIT_LIST) \
+	  $(TB_BUILD)/logs_init_$(variant) $(TB_KNOWN) &&) true
 
 test-tb-selftest: $(addprefix test-selftest-,$(VARIANTS))
 
