@@ -47,7 +47,7 @@ counts as a test error, so every test ends with its summary line.
 The whole job is randomized once per test, because ``randomize()`` is slow in
 Verilator. Stimulus inside a job uses ``$urandom`` seeded from ``+SEED``, and
 the simulator starts from random register contents
-(``+verilator+rand+reset+2``). The reset pin starts high and falls 1 ps later,
+(``+verilator+rand+reset+2`` on benches built for it, section 9.2). The reset pin starts high and falls 1 ps later,
 so every asynchronous reset sees an edge.
 
 Reads outside the picture and the map are answered with 0xA5 bytes and
@@ -621,3 +621,96 @@ The following checks are not in place yet:
   on capture order and copy count belong to the RTL.
 * The unit testbenches run one PU or a few requests at a time on one tile's
   buffers and do not interleave tiles.
+
+9 Continuous Integration
+========================
+
+9.1 Stages
+----------
+
+``.ci/run`` installs the packages it needs and then runs the stages of the
+following table. Each stage runs under ``/usr/bin/time`` and a time-out of the
+time left before the 7,200 s limit of a CI run (``CI_LIMIT``). A stage that
+cannot start with its minimum time left, or that the time-out cuts, fails the
+run. No stage is skipped for lack of time. The closing lines give the wall
+time and CPU seconds (user plus system) of every stage and of the whole run,
+with the machine's core count, and the last line is the total of
+``N passed, N failed`` over every test list, with each failed stage counted
+as one failure.
+
+The stages are listed in the following table.
+
+========  ==========================================  ===================================
+Stage     Command                                     Runs beside
+========  ==========================================  ===================================
+setup     Debian packages and a private Python        nothing
+          environment with NumPy and SciPy
+checks    ``make lint elab formal``                   test
+test      ``make test coverage``                      checks
+mutants   ``make mutants`` with the waived row's      nothing, after test
+          tests left out (section 9.3)
+========  ==========================================  ===================================
+
+Every testbench is built once, with line coverage, and the test lists,
+``make coverage`` and the mutant copies all use that build. The generated C++
+of every bench is compiled file by file (``--output-groups 0``) into the
+compiler cache under ``build/ccache``, so a mutant copy recompiles only the
+files that its line changes.
+
+9.2 Random Initial State
+------------------------
+
+Every bench is built with ``--x-assign unique --x-initial unique``, and every
+test runs with ``+verilator+rand+reset+2``, so every flop and memory without
+a reset starts from a random value, and every explicit X assignment takes a
+random value. The random source is seeded by ``+verilator+seed``, which is the
+test seed unless the list line names another one with ``init:N``. Records must
+stay bit-exact against the model from every initial state.
+
+``make test`` runs the reset tests (``reset_midway``, ``reset_twice`` and
+``qpmap_reset``) and two pictures (``smoke`` and ``partial``) from three
+initial states each, the test seed and the seeds 1,000 and 2,000 above it,
+in both variants. ``make test-tb-long`` runs every other test of the default
+list from the two further initial states, 1,000 and 2,000 above its seed, so
+that with ``make test`` every default test runs from three.
+
+9.3 Mutant Runs
+---------------
+
+The mutant copies are built with the flags of the product's own benches, so
+the compiler cache filled by the test stage serves every file that a mutated
+line leaves unchanged. A row whose fault is a choice between two expressions
+(an assignment, a condition or a parenthesized term) is not given a copy of
+its own. ``dv/mutants/switch.py`` puts it in one shared copy behind its own
+switch (``+MUTANT=N``, off by default), and each bench of that copy is
+verilated and compiled once for all such rows. Each shared bench must pass
+the first test that its rows run with every switch off, or its rows fail.
+A row whose line declares a constant or a loop bound gets its own copy, and
+a copy whose constant changes the model's header is compiled without
+optimization. The details are in ``dv/mutants/README.rst``.
+
+A proved row runs its eqy proof in CI unless ``dv/mutants/equiv/proved.list``
+holds a passing result of the same proof with the same digest of its inputs,
+which are the proof file, the table row and every design file that the proof
+reads. The digest changes with any change of those files, and the proof then
+runs again in CI.
+
+9.4 Checks Outside CI
+---------------------
+
+The following checks were part of CI before its cost was cut and are now run
+by another make target. No other check left CI.
+
+=============================  =============================================  ==========================
+Check                          Reason                                         Make target
+=============================  =============================================  ==========================
+Tests of the waived row M19    A waived survivor does not fail the run        ``make mutants``
+                               whether it is killed or survives, so its run
+                               checks nothing in CI. Its four RDO unit tests
+                               ran to the end every time.
+Proofs of proved rows whose    A proof of identical inputs has the same       ``make mutants-equiv``
+inputs are unchanged           result, so its rerun adds nothing.
+=============================  =============================================  ==========================
+
+``make test-tb-long``, ``make test-rdcost``, ``make size-<module>`` and the
+synthesis targets were never part of CI.

@@ -7,10 +7,16 @@
 # configuration, each naming the original tree @GOLD@ and the mutated copy
 # @GATE@. A row is proved when every one of its proofs passes. A proof that
 # finds a difference, errors or does not finish fails the run.
+# With EQUIV_RECORD=1 a passing proof is recorded in equiv/proved.list with a
+# digest of its inputs (the proof file, the row and every design file it
+# reads). With
+# EQUIV_REUSE=1 a proof whose digest is recorded there is reported as proved
+# without running again, and any other proof runs.
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 
 table=dv/mutants/mutants.tsv
+record=dv/mutants/equiv/proved.list
 limit=${EQUIV_TIMEOUT:-1800}
 ids=("$@")
 if [[ ${#ids[@]} -eq 0 ]]; then
@@ -46,6 +52,23 @@ verdict() {
   fi
 }
 
+# Digest of a proof's inputs: the proof, the row, and the files and search
+# folders that it reads from the original tree
+digest() {
+  local proof=$1 id=$2 path
+  {
+    cat "$proof"
+    awk -F '\t' -v id="$id" '$1 == id' "$table"
+    for path in $(grep -o '@GOLD@/[^ ]*' "$proof" | sed 's#@GOLD@/##' | sort -u); do
+      if [[ -d "$path" ]]; then
+        find "$path" -maxdepth 1 -type f | sort | xargs cat
+      else
+        cat "$path"
+      fi
+    done
+  } | sha256sum | cut -d' ' -f1
+}
+
 # The partition pass recurses deeply on a merged module
 ulimit -s unlimited 2> /dev/null
 
@@ -72,10 +95,21 @@ for id in "${ids[@]}"; do
   for proof in $proofs; do
     name=$(basename "$proof" .eqy)
     start=$SECONDS
+    sum=$(digest "$proof" "$id")
+    if [[ -n "${EQUIV_REUSE:-}" ]] && grep -qx "$name $sum" "$record" 2> /dev/null; then
+      echo "$id $name proved, inputs unchanged since the recorded proof ($sum)"
+      continue
+    fi
     sed -e "s#@GOLD@#$PWD#g" -e "s#@GATE@#$PWD/$work/gate#g" "$proof" > "$work/$name.eqy"
     (cd "$work" && timeout "$limit" eqy -j "${EQUIV_JOBS:-1}" -f "$name.eqy" > "$name.log" 2>&1)
     result=$(verdict "$work/$name.log" $?)
     echo "$id $name $result $((SECONDS - start)) s ($work/$name.log)"
+    if [[ $result == proved && -n "${EQUIV_RECORD:-}" ]]; then
+      grep -v "^$name " "$record" > "$record.new" 2> /dev/null
+      echo "$name $sum" >> "$record.new"
+      { grep '^#' "$record.new"; grep -v '^#' "$record.new" | sort -V; } > "$record"
+      rm -f "$record.new"
+    fi
     case $result in
       proved) ;;
       different) row=different ;;

@@ -15,6 +15,7 @@ mutants:
 mutants-search:
 	MUTANT_SEARCH=dv/mutants/search.list bash dv/mutants/run.sh $(MUTANT_UNITS)
 
-# Equivalence proofs of survivors
+# Equivalence proofs of survivors, each passing proof recorded in
+# dv/mutants/equiv/proved.list
 mutants-equiv:
-	bash dv/mutants/equiv.sh
+	EQUIV_RECORD=1 bash dv/mutants/equiv.sh

@@ -107,7 +107,7 @@ run_one() {
 
   # A proved row runs its proof on the same line instead of its tests
   if [[ "$proved" == *" $id "* && -z "${MUTANT_SEARCH:-}" ]]; then
-    if bash dv/mutants/equiv.sh "$id" > "$root/$id.equiv.log" 2>&1; then
+    if EQUIV_REUSE=1 bash dv/mutants/equiv.sh "$id" > "$root/$id.equiv.log" 2>&1; then
       echo "$id proved $((SECONDS - start)) s, eqy" > "$results/$id"
     else
       echo "$id not-proved $((SECONDS - start)) s ($root/$id.equiv.log)" > "$results/$id"
