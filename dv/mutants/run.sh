@@ -240,9 +240,9 @@ if [[ -z "${MUTANT_CHECK:-}${MUTANT_SEARCH:-}${MUTANT_PLAIN:-}" ]]; then
     found=$(find_line "$file" "$line" "$old")
     [[ -n "$found" ]] && printf '%s\t%s\t%s\t%s\t%s\n' "$id" "$file" "$found" "$old" "$new"
   done <<< "$rows" | python3 dv/mutants/switch.py "$shared" > "$root/switch.log"
-  candidates=$(awk '$2 == "switched" { print $1 }' "$root/switch.log")
+  candidates=" $(awk '$2 == "switched" { printf "%s ", $1 }' "$root/switch.log")"
   firsts=$(while IFS=$'\t' read -r rank id unit file line old new tests; do
-    [[ " $candidates " == *" $id "* ]] && echo "$id ${tests%% *}"
+    [[ "$candidates" == *" $id "* ]] && echo "$id ${tests%% *}"
   done <<< "$rows")
   switched=" $(awk '{ bench[$1] = $2; count[$2]++ } END { for (id in bench) if (count[bench[id]] > 1) printf "%s ", id }' \
     <<< "$firsts")"
