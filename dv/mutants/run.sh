@@ -244,8 +244,8 @@ if [[ -z "${MUTANT_CHECK:-}${MUTANT_SEARCH:-}${MUTANT_PLAIN:-}" ]]; then
   firsts=$(while IFS=$'\t' read -r rank id unit file line old new tests; do
     [[ "$candidates" == *" $id "* ]] && echo "$id ${tests%% *}"
   done <<< "$rows")
-  switched=" $(awk '{ bench[$1] = $2; count[$2]++ } END { for (id in bench) if (count[bench[id]] > 1) printf "%s ", id }' \
-    <<< "$firsts")"
+  switched=" $(awk '{ bench[$1] = $2; count[$2]++ } END { for (id in bench) if (count[bench[id]] > 1) print id }' \
+    <<< "$firsts" | sort -V | tr '\n' ' ')"
   shared_benches=" $(while IFS=$'\t' read -r rank id unit file line old new tests; do
     [[ "$switched" == *" $id "* ]] && tr ',' '\n' <<< "$tests" | awk 'NF == 3 { print $1 }'
   done <<< "$rows" | sort -u | tr '\n' ' ')"
