@@ -655,7 +655,9 @@ Every testbench is built once, with line coverage, and the test lists,
 ``make coverage`` and the mutant copies all use that build. The generated C++
 of every bench is compiled file by file (``--output-groups 0``) into the
 compiler cache under ``build/ccache``, so a mutant copy recompiles only the
-files that its line changes.
+files that its line changes. The model's self-check runs once, in the run
+of ``make model-hevc`` that also writes the streams for ffmpeg, and
+``make model-selftest`` runs it alone.
 
 9.2 Random Initial State
 ------------------------
