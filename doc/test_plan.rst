@@ -629,7 +629,9 @@ The following checks are not in place yet:
 ----------
 
 ``.ci/run`` installs the packages it needs and then runs the stages of the
-following table. Each stage runs under ``/usr/bin/time`` and a time-out of the
+following table. The whole run must finish within 30 minutes on an 8-core
+machine and use at most 8,000 CPU seconds, measured on a clean clone with an
+empty home folder. Each stage runs under ``/usr/bin/time`` and a time-out of the
 time left before the 7,200 s limit of a CI run (``CI_LIMIT``). A stage that
 cannot start with its minimum time left, or that the time-out cuts, fails the
 run. No stage is skipped for lack of time. The closing lines give the wall
@@ -651,11 +653,11 @@ mutants   ``make mutants`` with the waived row's      nothing, after test
           tests left out (section 9.3)
 ========  ==========================================  ===================================
 
-Every testbench is built once, with line coverage, and the test lists,
-``make coverage`` and the mutant copies all use that build. The generated C++
-of every bench is compiled file by file (``--output-groups 0``) into the
-compiler cache under ``build/ccache``, so a mutant copy recompiles only the
-files that its line changes. The model's self-check runs once, in the run
+Every testbench is built once, with line coverage, and the test lists and
+``make coverage`` use that build. The generated C++ of every bench is
+compiled file by file (``--output-groups 0``) into the compiler cache under
+``build/ccache``, so a mutant copy recompiles only the files that its line
+changes. The model's self-check runs once, in the run
 of ``make model-hevc`` that also writes the streams for ffmpeg, and
 ``make model-selftest`` runs it alone.
 
@@ -688,8 +690,10 @@ switch (``+MUTANT=N``, off by default), and each bench of that copy is
 verilated and compiled once for all such rows. Each shared bench must pass
 the first test that its rows run with every switch off, or its rows fail.
 A row whose line declares a constant or a loop bound gets its own copy, and
-a copy whose constant changes the model's header is compiled without
-optimization. The details are in ``dv/mutants/README.rst``.
+so does a row that is alone on its first bench. A copy whose line declares a
+constant is compiled without optimization, because the constant reaches the
+model's header and every file misses the cache. The details are in
+``dv/mutants/README.rst``.
 
 A proved row runs its eqy proof in CI unless ``dv/mutants/equiv/proved.list``
 holds a passing result of the same proof with the same digest of its inputs,
