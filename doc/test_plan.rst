@@ -657,7 +657,11 @@ Every testbench is built once, with line coverage, and the test lists and
 ``make coverage`` use that build. The generated C++ of every bench is
 compiled file by file (``--output-groups 0``) into the compiler cache under
 ``build/ccache``, so a mutant copy recompiles only the files that its line
-changes. The model's self-check runs once, in the run
+changes. The fast-path C++ is compiled at ``-O1`` (``TB_OPT_FAST``) rather
+than Verilator's default ``-Os``. The 8-bit testbench took 2,201 CPU seconds
+to build at ``-Os`` from an empty cache, and one of its 3 MB evaluation files
+took 11.5 s at ``-O1`` and more than 185 s at ``-Os``, both measured on the
+loaded shared machine. The model's self-check runs once, in the run
 of ``make model-hevc`` that also writes the streams for ffmpeg, and
 ``make model-selftest`` runs it alone.
 

@@ -5,11 +5,17 @@
 TB_BUILD       := $(BUILD)/tb
 TB_JOBS        ?= 4
 TB_OPT         ?=
+TB_OPT_FAST    ?= -O1
 TB_COVERAGE    ?= 1
+
+# The model's fast-path C++ is compiled at -O1, because gcc 12 at Verilator's
+# default -Os spends minutes on some of the large evaluation functions, and
+# the build then costs more than the test lists. TB_OPT sets every level.
 TB_FLAGS        = --binary --timing --assert --coverage-user -Wno-fatal -Wno-lint -Wno-style \
                   --x-assign unique --x-initial unique --output-groups 0 \
                   $(if $(TB_COVERAGE),--coverage-line dv/tb/coverage.vlt) \
-                  -j $(TB_JOBS) $(if $(TB_OPT),$(foreach opt,FAST SLOW GLOBAL,-MAKEFLAGS OPT_$(opt)=$(TB_OPT)))
+                  -j $(TB_JOBS) $(if $(TB_OPT),$(foreach opt,FAST SLOW GLOBAL,-MAKEFLAGS OPT_$(opt)=$(TB_OPT)), \
+                  -MAKEFLAGS OPT_FAST=$(TB_OPT_FAST))
 TB_RUN         := bash dv/scripts/run_tests.sh
 TB_KNOWN       := dv/tb/known_issues.list
 TB_MODEL       := +incdir+dv/model dv/model/dy_model_pkg.sv
