@@ -24,8 +24,8 @@ module dy_tb_qt_mon
     input dy_pass_t                      pass_i,
     input logic                          rmd_valid_i,
     input dy_rmd_rsp_t                   rmd_i,
-    input logic                          rdo_req_fire_i,
-    input dy_rdo_req_t                   rdo_req_i,
+    input logic           [RdoLanes-1:0] rdo_req_fire_i,
+    input dy_rdo_req_t    [RdoLanes-1:0] rdo_req_i,
     input logic           [RdoLanes-1:0] rdo_rsp_valid_i,
     input dy_rdo_rsp_t    [RdoLanes-1:0] rdo_rsp_i,
     input logic           [NumTiles-1:0] region_release_i,
@@ -57,6 +57,11 @@ module dy_tb_qt_mon
   int unsigned pass_max;
   longint unsigned pass_start;
   bit in_job;
+
+  // Shortlist to first RDO request of the 4x4 and 8x8 PU of each tile
+  longint unsigned short_cycle[NumTiles][2];
+  bit short_live[NumTiles][2];
+  int unsigned short_wait[2][$];
 
   // Luma RDO of a region issued while chroma of the tile's previous region
   // still holds the RDO store
@@ -152,6 +157,7 @@ module dy_tb_qt_mon
       for (int t = 0; t < NumTiles; t++) begin
         ready_seen[t] = 1'b0;
         for (int l = 0; l < NumLevelsNode; l++) node_live[t][l] = 1'b0;
+        short_live[t] = '{1'b0, 1'b0};
       end
     end else begin
       cycle++;
@@ -170,6 +176,7 @@ module dy_tb_qt_mon
           release_cycle[t] = 0;
           chroma_live[t] = 1'b0;
           ready_seen[t] = 1'b0;
+          short_live[t] = '{1'b0, 1'b0};
         end
       end
 
@@ -226,8 +233,25 @@ module dy_tb_qt_mon
         if (pass_i.last) mark(int'(pass_i.tile), StepLastPass);
       end
       if (rmd_valid_i && (rmd_i.level == Level4)) mark(int'(rmd_i.tile), StepShortlist);
-      if (rdo_req_fire_i && (rdo_req_i.plane == PlaneY) && (rdo_req_i.level == Level4)) begin
-        mark(int'(rdo_req_i.tile), StepRdoReq);
+      if (rdo_req_fire_i[RdoLaneSmall] && (rdo_req_i[RdoLaneSmall].plane == PlaneY)
+          && (rdo_req_i[RdoLaneSmall].level == Level4)) begin
+        mark(int'(rdo_req_i[RdoLaneSmall].tile), StepRdoReq);
+      end
+
+      // Shortlist to request wait of the small lane's luma PUs
+      if (rmd_valid_i && (rmd_i.level <= Level8)) begin
+        short_cycle[rmd_i.tile][rmd_i.level] = cycle;
+        short_live[rmd_i.tile][rmd_i.level]  = 1'b1;
+      end
+      if (rdo_req_fire_i[RdoLaneSmall] && (rdo_req_i[RdoLaneSmall].plane == PlaneY)) begin
+        int t;
+        int l;
+        t = int'(rdo_req_i[RdoLaneSmall].tile);
+        l = int'(rdo_req_i[RdoLaneSmall].level);
+        if (short_live[t][l]) begin
+          short_wait[l].push_back(int'(cycle - short_cycle[t][l]));
+          short_live[t][l] = 1'b0;
+        end
       end
       for (int lane = 0; lane < RdoLanes; lane++) begin
         if (rdo_rsp_valid_i[lane] && (rdo_rsp_i[lane].plane == PlaneY)
@@ -329,12 +353,14 @@ module dy_tb_qt_mon
       end
 
       // Chroma and next-region luma in flight together
-      if (rdo_req_fire_i) begin
-        if (rdo_req_i.plane != PlaneY) begin
-          chroma_live[rdo_req_i.tile] = 1'b1;
-        end else begin
-          luma_rdo_total++;
-          if (chroma_live[rdo_req_i.tile]) luma_rdo_overlap++;
+      for (int lane = 0; lane < RdoLanes; lane++) begin
+        if (rdo_req_fire_i[lane]) begin
+          if (rdo_req_i[lane].plane != PlaneY) begin
+            chroma_live[rdo_req_i[lane].tile] = 1'b1;
+          end else begin
+            luma_rdo_total++;
+            if (chroma_live[rdo_req_i[lane].tile]) luma_rdo_overlap++;
+          end
         end
       end
       for (int t = 0; t < NumTiles; t++) begin
@@ -405,6 +431,8 @@ module dy_tb_qt_mon
     $display("PERF 4x4 loop, open to references ready: %s", spread(step_samples[StepCapture]));
     $display("PERF 4x4 loop, quadtree and scheduler steps (first pass, RDO request, commit, next open): %s",
              spread(share_samples));
+    $display("PERF shortlist to first RDO request accepted, 4x4: %s", spread(short_wait[0]));
+    $display("PERF shortlist to first RDO request accepted, 8x8: %s", spread(short_wait[1]));
     $display("PERF 4x4 loop, slowest: %0d cycles, tile %0d, cycle %0d, steps %p", loop_worst,
              loop_worst_tile, loop_worst_cycle, loop_worst_steps);
     $display("PERF node resolution cycles, next 8x8 sibling: %s", spread(node_samples[1]));

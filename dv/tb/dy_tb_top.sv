@@ -191,7 +191,7 @@ module dy_tb_top;
       .pass_i          (pass),
       .rmd_valid_i     (rmd_valid),
       .rmd_i           (rmd),
-      .rdo_req_fire_i  (rdo_req_valid && rdo_req_ready),
+      .rdo_req_fire_i  (rdo_req_valid & rdo_req_ready),
       .rdo_req_i       (rdo_req),
       .rdo_rsp_valid_i (rdo_rsp_valid),
       .rdo_rsp_i       (rdo_rsp),

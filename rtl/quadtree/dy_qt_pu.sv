@@ -114,7 +114,6 @@ module dy_qt_pu
   logic         [        1:0] rdo_out_q;
 
   logic                       rmd_hit;
-  logic                       rdo_early;
   logic                       pred_done_hit;
   logic                       rsp_hit;
   logic                       rsp_any;
@@ -164,10 +163,13 @@ module dy_qt_pu
 
   // 4x4 passes cover two list entries each
   function automatic logic rmd_last_of(dy_cand_idx_t cand, logic [1:0] strip, logic [2:0] num);
+    logic last;
     if (Level == 0) begin
-      return 32'(cand) + 2 >= 32'(num);
+      last = 32'(cand) + 2 >= 32'(num);
+    end else begin
+      last = (32'(cand) + 1 >= 32'(num)) && (32'(strip) == NumStrip - 1);
     end
-    return (32'(cand) + 1 >= 32'(num)) && (32'(strip) == NumStrip - 1);
+    return last;
   endfunction
 
   assign rmd_last  = rmd_last_of(cand_q, strip_q, cand_num);
@@ -211,14 +213,12 @@ module dy_qt_pu
     end
   end
 
-  // The first pass is offered in the cycle of the start, which is the cycle
-  // of the capture's done pulse
   always_comb begin
     pass_o       = '0;
     pass_o.tile  = dy_tile_t'(Tile);
     pass_o.level = LevelId;
-    pass_o.x4    = (state_q == StIdle) ? x4_i : x4_q;
-    pass_o.y4    = (state_q == StIdle) ? y4_i : y4_q;
+    pass_o.x4    = x4_q;
+    pass_o.y4    = y4_q;
     pass_o.plane = PlaneY;
     pass_o.strip = next_strip;
     pass_o.epoch = epoch_q;
@@ -234,8 +234,11 @@ module dy_qt_pu
     end
   end
 
-  assign pass_valid_o = !draining_q
-                     && (((state_q inside {StRmd, StPred}) && next_more) || ((state_q == StIdle) && start_i));
+  // The first pass is offered in the cycle after the start, which is the
+  // capture's done pulse. The scheduler counts the reference slot as
+  // captured from that cycle on, so an offer in the start cycle could never
+  // be taken, and leaving it out keeps open_done off the scheduler's paths.
+  assign pass_valid_o = !draining_q && (state_q inside {StRmd, StPred}) && next_more;
   assign pass_class_o = (state_q == StPred) ? ClassRdo : (chain_class_i ? ClassChain : ClassBack);
 
   // ===========================================================================
@@ -244,13 +247,15 @@ module dy_qt_pu
 
   function automatic dy_bits_t mode_bits(dy_mode_t mode, dy_mode_t [2:0] mpm, dy_weight_t w_mpm0,
                                          dy_weight_t w_mpm12, dy_weight_t w_rem);
+    dy_bits_t bits;
     if (mode == mpm[0]) begin
-      return dy_bits_t'(w_mpm0);
+      bits = dy_bits_t'(w_mpm0);
+    end else if ((mode == mpm[1]) || (mode == mpm[2])) begin
+      bits = dy_bits_t'(w_mpm12);
+    end else begin
+      bits = dy_bits_t'(w_rem);
     end
-    if ((mode == mpm[1]) || (mode == mpm[2])) begin
-      return dy_bits_t'(w_mpm12);
-    end
-    return dy_bits_t'(w_rem);
+    return bits;
   endfunction
 
   always_comb begin
@@ -267,22 +272,13 @@ module dy_qt_pu
     rdo_req_o.lambda = ctx_i.lambda;
     rdo_req_o.mode_bits =
         mode_bits(short_mode_q[slot_q], mpm_q, weights_i.mpm0, weights_i.mpm12, weights_i.rem);
-    if (rdo_early) begin
-      rdo_req_o.pred_slot = rmd_i.short_idx[0];
-      rdo_req_o.rdo_cand = 1'b0;
-      rdo_req_o.mode = rmd_i.short_mode[0];
-      rdo_req_o.mode_bits =
-          mode_bits(rmd_i.short_mode[0], rmd_i.mpm, weights_i.mpm0, weights_i.mpm12, weights_i.rem);
-    end
     rdo_req_o.epoch = epoch_q;
   end
 
-  // A 4x4 or 8x8 shortlist that finds its gate open offers its first request
-  // in the cycle it arrives
-  assign rdo_early = (Level < 2) && rmd_hit && rdo_gate_i;
-
-  // A shortlist that finds its gate open skips the gate state
-  assign rdo_req_valid_o = !draining_q && ((state_q == StRdo) || rdo_early);
+  // Requests leave from registers only. A 4x4 or 8x8 shortlist that finds its
+  // gate open claims the bank in its own cycle and requests in the next, so
+  // no path runs from the shortlist input to the RDO request output.
+  assign rdo_req_valid_o = !draining_q && (state_q == StRdo);
   assign bank_claim_o    = !draining_q && rdo_gate_i
                         && ((state_q == StGate) || ((Level < 2) && rmd_hit));
 
@@ -365,13 +361,8 @@ module dy_qt_pu
               state_q <= StPred;
             end else if (!rdo_gate_i) begin
               state_q <= StGate;
-            end else if (!rdo_fire) begin
-              state_q <= StRdo;
-            end else if (NumCand == 1) begin
-              state_q <= StWaitRsp;
             end else begin
               state_q <= StRdo;
-              slot_q  <= 1'b1;
             end
           end
         end
@@ -463,21 +454,51 @@ module dy_qt_pu
   // Decision and MPM coding
   // ===========================================================================
 
-  logic           pick;
+  function automatic logic pick_of(dy_cost_t [NumCand-1:0] cost,
+                                   dy_cand_idx_t [NumCand-1:0] short_idx);
+    logic later;
+    later = 1'b0;
+    if (NumCand > 1) begin
+      if (cost[NumCand-1] < cost[0]) begin
+        later = 1'b1;
+      end else if ((cost[NumCand-1] == cost[0]) && (short_idx[NumCand-1] < short_idx[0])) begin
+        later = 1'b1;
+      end
+    end
+    return later;
+  endfunction
+
+  // The pick is registered from the values that cost_q and short_idx_q take
+  // at the same edge, which keeps the 48-bit compare off the path from the
+  // walk to the commit port
+  dy_cost_t     [NumCand-1:0] cost_next;
+  dy_cand_idx_t [NumCand-1:0] short_idx_next;
+  logic                       pick_q;
+
+  always_comb begin
+    cost_next      = cost_q;
+    short_idx_next = short_idx_q;
+    if (!abort_now && rmd_hit) begin
+      short_idx_next = rmd_i.short_idx[NumCand-1:0];
+    end
+    if (!abort_now && rsp_hit) begin
+      cost_next[rsp_slot] = rdo_rsp_i.cost;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_q <= 1'b0;
+    end else begin
+      pick_q <= pick_of(cost_next, short_idx_next);
+    end
+  end
+
   dy_mode_t       mode_sel;
   logic     [1:0] below;
 
   always_comb begin
-    pick = 1'b0;
-    if (NumCand > 1) begin
-      if (cost_q[NumCand-1] < cost_q[0]) begin
-        pick = 1'b1;
-      end else if ((cost_q[NumCand-1] == cost_q[0])
-                && (short_idx_q[NumCand-1] < short_idx_q[0])) begin
-        pick = 1'b1;
-      end
-    end
-    mode_sel   = short_mode_q[pick];
+    mode_sel   = short_mode_q[pick_q];
 
     mpm_flag_o = 1'b0;
     mpm_idx_o  = '0;
@@ -501,10 +522,10 @@ module dy_qt_pu
     end
   end
 
-  assign cand_o = pick;
+  assign cand_o = pick_q;
   assign mode_o = mode_sel;
-  assign cost_o = cost_q[pick];
-  assign cbf_o  = cbf_q[pick];
+  assign cost_o = cost_q[pick_q];
+  assign cbf_o  = cbf_q[pick_q];
   // Done already in the cycle of the last response, because the held set's
   // edges were written by earlier data beats and the result registers are
   // read from the next cycle on
@@ -533,6 +554,9 @@ module dy_qt_pu
 
   a_grant_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pass_grant_i |-> $past(pass_valid_o));
+
+  a_pick_exact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pick_q == pick_of(cost_q, short_idx_q));
 
   a_rdo_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -86,54 +86,67 @@ module dy_qt_store
   typedef logic [QuadWidth-1:0] quad_t;
 
   function automatic int unsigned group_depth(int unsigned group);
+    int unsigned depth;
     case (group)
-      GroupSmall: return SmallDepth;
-      GroupLarge: return LargeDepth;
-      default:    return ChromaDepth;
+      GroupSmall: depth = SmallDepth;
+      GroupLarge: depth = LargeDepth;
+      default:    depth = ChromaDepth;
     endcase
+    return depth;
   endfunction
 
   // Only the plane bit and the upper level bit choose the group
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [1:0] group_of(logic [4:0] set);
+    logic [1:0] group;
     if (set[4]) begin
-      return 2'(GroupChroma);
+      group = 2'(GroupChroma);
+    end else begin
+      group = set[3] ? 2'(GroupLarge) : 2'(GroupSmall);
     end
-    return set[3] ? 2'(GroupLarge) : 2'(GroupSmall);
+    return group;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
   // First word of a set inside its group
   function automatic held_addr_t set_base(logic [4:0] set);
-    logic [1:0] pair;
+    logic       [1:0] pair;
+    held_addr_t       base;
     pair = set[1:0];
     if (set[4]) begin
-      return held_addr_t'(16 * int'(pair));
+      base = held_addr_t'(16 * int'(pair));
+    end else begin
+      case (set[3:2])
+        2'd3:    base = held_addr_t'(64 * int'(set[1]));
+        2'd2:    base = held_addr_t'(Luma16Base + 16 * int'(pair));
+        2'd1:    base = held_addr_t'(4 * int'(pair));
+        default: base = held_addr_t'(Luma4Base + int'(pair));
+      endcase
     end
-    case (set[3:2])
-      2'd3:    return held_addr_t'(64 * int'(set[1]));
-      2'd2:    return held_addr_t'(Luma16Base + 16 * int'(pair));
-      2'd1:    return held_addr_t'(4 * int'(pair));
-      default: return held_addr_t'(Luma4Base + int'(pair));
-    endcase
+    return base;
   endfunction
 
   // Edge samples kept per set, as wide as the largest block the set holds
   function automatic int unsigned edge_span(int unsigned set);
+    int unsigned span;
     if (set >= 16) begin
-      return RegionSize / 2;
+      span = RegionSize / 2;
+    end else begin
+      span = 4 << (set >> 2);
     end
-    return 4 << (set >> 2);
+    return span;
   endfunction
 
   function automatic bit set_used(int unsigned set);
+    bit used;
     if (set >= 16) begin
-      return 1'b1;
+      used = 1'b1;
+    end else if (((set >> 2) == 3) && ((set & 1) != 0)) begin
+      used = 1'b0;
+    end else begin
+      used = ((set >> 1) & 1) < NumCand;
     end
-    if (((set >> 2) == 3) && ((set & 1) != 0)) begin
-      return 1'b0;
-    end
-    return ((set >> 1) & 1) < NumCand;
+    return used;
   endfunction
 
   // Row and 4-sample column of quad i of a 16-sample beat, block raster order
@@ -168,12 +181,14 @@ module dy_qt_store
   endfunction
 
   function automatic logic [7:0] local_index(dy_level_t level, logic [4:0] row, logic [2:0] quad);
+    logic [7:0] index;
     case (level)
-      Level4:  return 8'(row) >> 2;
-      Level8:  return (8'(row) * 8'd2 + 8'(quad)) >> 2;
-      Level16: return (8'(row) * 8'd4 + 8'(quad)) >> 2;
-      default: return (8'(row) * 8'd8 + 8'(quad)) >> 2;
+      Level4:  index = 8'(row) >> 2;
+      Level8:  index = (8'(row) * 8'd2 + 8'(quad)) >> 2;
+      Level16: index = (8'(row) * 8'd4 + 8'(quad)) >> 2;
+      default: index = (8'(row) * 8'd8 + 8'(quad)) >> 2;
     endcase
+    return index;
   endfunction
 
   function automatic logic [5:0] zorder(logic [2:0] x4, logic [2:0] y4);
@@ -181,11 +196,13 @@ module dy_qt_store
   endfunction
 
   function automatic final_addr_t plane_base(logic buffer, dy_plane_e plane);
+    final_addr_t base;
     case (plane)
-      PlaneCb: return final_addr_t'(BufferWords * int'(buffer) + CbBase);
-      PlaneCr: return final_addr_t'(BufferWords * int'(buffer) + CrBase);
-      default: return final_addr_t'(BufferWords * int'(buffer));
+      PlaneCb: base = final_addr_t'(BufferWords * int'(buffer) + CbBase);
+      PlaneCr: base = final_addr_t'(BufferWords * int'(buffer) + CrBase);
+      default: base = final_addr_t'(BufferWords * int'(buffer));
     endcase
+    return base;
   endfunction
 
   // ===========================================================================

@@ -122,10 +122,13 @@ module dy_qt_tile
   endfunction
 
   function automatic int unsigned lambda_index(dy_qp_t qp);
+    int unsigned index;
     if (qp < 0) begin
-      return 0;
+      index = 0;
+    end else begin
+      index = (int'(qp) > 51) ? 51 : int'(qp);
     end
-    return (int'(qp) > 51) ? 51 : int'(qp);
+    return index;
   endfunction
 
   // ===========================================================================

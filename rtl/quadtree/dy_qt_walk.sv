@@ -140,6 +140,8 @@ module dy_qt_walk
   dy_pos_t   [NumLevels-1:0]      node_y4_q;
   logic      [NumLevels-1:0]      node_open_q;
   logic      [NumLevels-1:0]      node_forced_q;
+  logic      [NumLevels-1:0]      open_forced_q;
+  logic      [NumLevels-1:0]      open_forced;
   logic      [NumLevels-1:0][1:0] node_child_q;
   dy_cost_t  [NumLevels-1:0]      node_sum_q;
   dy_cost_t  [NumLevels-1:0]      node_flag_sum_q;
@@ -361,13 +363,31 @@ module dy_qt_walk
   assign drain_mask = (4'b1 << act_q) - 4'b1;
   assign drained = (state_q == StDrain) && ((eng_idle & drain_mask) == drain_mask);
 
+  // Forced levels of the open node, registered from StOpen on. The open
+  // position and the CTU stay put from StOpen to the capture's done pulse,
+  // so the flags are valid in StOpenWait and keep the picture size off the
+  // path from open_done to the scheduler.
+  always_comb begin
+    for (int l = 0; l < NumLevels; l++) begin
+      open_forced[l] =
+          node_forced(ctu_px_i, ctu_py_i, open_x4_q, open_y4_q, dy_level_t'(l), width_i, height_i);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_forced_q <= '0;
+    end else begin
+      open_forced_q <= open_forced;
+    end
+  end
+
   always_comb begin
     eng_start = '0;
     eng_abort = '0;
     if ((state_q == StOpenWait) && open_done_i) begin
       for (int l = 1; l < NumLevels; l++) begin
-        eng_start[l] = (l <= int'(open_level_q)) && !node_forced(
-            ctu_px_i, ctu_py_i, open_x4_q, open_y4_q, dy_level_t'(l), width_i, height_i);
+        eng_start[l] = (l <= int'(open_level_q)) && !open_forced_q[l];
       end
       eng_start[0] = 1'b1;
     end
@@ -433,9 +453,7 @@ module dy_qt_walk
                 node_x4_q[l] <= open_x4_q;
                 node_y4_q[l] <= open_y4_q;
                 node_open_q[l] <= 1'b1;
-                node_forced_q[l] <= node_forced(
-                    ctu_px_i, ctu_py_i, open_x4_q, open_y4_q, dy_level_t'(l), width_i, height_i
-                );
+                node_forced_q[l] <= open_forced_q[l];
                 node_child_q[l] <= '0;
                 node_sum_q[l] <= '0;
                 node_flag_sum_q[l] <= flag_cost[l];
@@ -693,6 +711,10 @@ module dy_qt_walk
 `ifndef SYNTHESIS
   a_no_stale_rsp :
   assert property (@(posedge clk_i) disable iff (!rst_ni) eng_done[0] |-> !eng_abort[0]);
+
+  a_open_forced_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (state_q == StOpenWait) |-> (open_forced_q == open_forced));
 
   // The capture of an open node precedes every commit inside it
   logic [NumLevels-1:0] ancestors;

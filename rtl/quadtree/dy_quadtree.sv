@@ -54,9 +54,9 @@ module dy_quadtree
     input  dy_rmd_rsp_t rmd_i,
 
     // RDO datapath
-    output logic                        rdo_req_valid_o,
-    input  logic                        rdo_req_ready_i,
-    output dy_rdo_req_t                 rdo_req_o,
+    output logic         [RdoLanes-1:0] rdo_req_valid_o,
+    input  logic         [RdoLanes-1:0] rdo_req_ready_i,
+    output dy_rdo_req_t  [RdoLanes-1:0] rdo_req_o,
     input  logic         [RdoLanes-1:0] rdo_data_valid_i,
     input  dy_rdo_data_t [RdoLanes-1:0] rdo_data_i,
     input  logic         [RdoLanes-1:0] rdo_rsp_valid_i,
@@ -109,6 +109,25 @@ module dy_quadtree
   end
 
   // ===========================================================================
+  // Picture size
+  // ===========================================================================
+
+  // The descriptor is static while a job runs and settles at least three
+  // cycles before START, so the tiles take the picture size from registers
+  dy_pic_dim_t width_q;
+  dy_pic_dim_t height_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      width_q  <= '0;
+      height_q <= '0;
+    end else begin
+      width_q  <= job_i.width;
+      height_q <= job_i.height;
+    end
+  end
+
+  // ===========================================================================
   // Tile contexts
   // ===========================================================================
 
@@ -141,8 +160,8 @@ module dy_quadtree
         .rst_ni               (rst_ni),
         .start_i              (start_i),
         .lead_rows_i          (lead_rows_q),
-        .width_i              (job_i.width),
-        .height_i             (job_i.height),
+        .width_i              (width_q),
+        .height_i             (height_q),
         .weights_i            (weights_i),
         .thresh_i             (thresh_i),
         .lambda_i             (lambda_i),
@@ -222,61 +241,38 @@ module dy_quadtree
   );
 
   // ===========================================================================
-  // RDO requests
+  // RDO requests, one port per lane
   // ===========================================================================
 
-  // The RDO takes both lanes through one port, and a request that is offered
-  // must stay until accepted. A large-lane request is offered only while
-  // fewer than LargeCredits large jobs are in flight, which leaves room in the
-  // lane's two-entry queue, so it never waits at the port and never holds a
-  // 4x4 request of another tile behind it.
-  localparam int unsigned LargeCredits = 3;
-
-  logic        [NumTiles*RdoLanes-1:0] rdo_in_valid;
-  logic        [NumTiles*RdoLanes-1:0] rdo_in_ready;
-  dy_rdo_req_t [NumTiles*RdoLanes-1:0] rdo_in;
-  logic        [                  2:0] large_out_q;
-  logic                                large_open;
-  logic                                large_fire;
-
-  assign large_open = (32'(large_out_q) < LargeCredits);
-  assign large_fire = rdo_req_valid_o && rdo_req_ready_i
-                   && ((rdo_req_o.plane == PlaneY) ? (rdo_req_o.level >= Level16)
-                                                   : (rdo_req_o.level >= Level8));
+  logic        [RdoLanes-1:0][NumTiles-1:0] lane_in_valid;
+  logic        [RdoLanes-1:0][NumTiles-1:0] lane_in_ready;
+  dy_rdo_req_t [RdoLanes-1:0][NumTiles-1:0] lane_in;
 
   always_comb begin
-    for (int t = 0; t < NumTiles; t++) begin
-      for (int lane = 0; lane < RdoLanes; lane++) begin
-        rdo_in_valid[RdoLanes*t+lane] = tile_rdo_valid[t][lane]
-                                     && ((lane == RdoLaneSmall) || large_open);
-        rdo_in[RdoLanes*t+lane] = tile_rdo[t][lane];
-        tile_rdo_ready[t][lane]       = rdo_in_ready[RdoLanes*t+lane]
-                                     && ((lane == RdoLaneSmall) || large_open);
+    for (int lane = 0; lane < RdoLanes; lane++) begin
+      for (int t = 0; t < NumTiles; t++) begin
+        lane_in_valid[lane][t]  = tile_rdo_valid[t][lane];
+        lane_in[lane][t]        = tile_rdo[t][lane];
+        tile_rdo_ready[t][lane] = lane_in_ready[lane][t];
       end
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      large_out_q <= '0;
-    end else begin
-      large_out_q <= large_out_q + 3'(large_fire) - 3'(rdo_rsp_valid_i[RdoLaneLarge]);
-    end
+  for (genvar lane = 0; lane < RdoLanes; lane++) begin : g_rdo_arb
+    dy_qt_arb #(
+        .data_t(dy_rdo_req_t),
+        .NumIn (NumTiles)
+    ) u_rdo_arb (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .in_valid_i (lane_in_valid[lane]),
+        .in_ready_o (lane_in_ready[lane]),
+        .in_data_i  (lane_in[lane]),
+        .out_valid_o(rdo_req_valid_o[lane]),
+        .out_ready_i(rdo_req_ready_i[lane]),
+        .out_data_o (rdo_req_o[lane])
+    );
   end
-
-  dy_qt_arb #(
-      .data_t(dy_rdo_req_t),
-      .NumIn (NumTiles * RdoLanes)
-  ) u_rdo_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (rdo_in_valid),
-      .in_ready_o (rdo_in_ready),
-      .in_data_i  (rdo_in),
-      .out_valid_o(rdo_req_valid_o),
-      .out_ready_i(rdo_req_ready_i),
-      .out_data_o (rdo_req_o)
-  );
 
   dy_qt_arb #(
       .data_t(dy_region_info_t),
@@ -357,15 +353,17 @@ module dy_quadtree
       !start_i |=> (rows_done_i[t] >= rows_past_q[t]));
   end
 
-  a_rdo_stable :
+  a_size_settled :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    rdo_req_valid_o && !rdo_req_ready_i |=> rdo_req_valid_o && $stable(
-      rdo_req_o
-  ));
+    start_i |-> (width_q == job_i.width) && (height_q == job_i.height));
 
-  a_large_credit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (32'(large_out_q) <= LargeCredits) && !(rdo_rsp_valid_i[RdoLaneLarge] && (large_out_q == '0)));
+  for (genvar lane = 0; lane < RdoLanes; lane++) begin : g_rdo_check
+    a_rdo_stable :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rdo_req_valid_o[lane] && !rdo_req_ready_i[lane] |=> rdo_req_valid_o[lane] && $stable(
+        rdo_req_o[lane]
+    ));
+  end
 
   a_region_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

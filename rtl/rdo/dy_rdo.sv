@@ -16,9 +16,9 @@ module dy_rdo
     input logic        pred_wr_valid_i,
     input dy_pred_wr_t pred_wr_i,
 
-    input  logic        req_valid_i,
-    output logic        req_ready_o,
-    input  dy_rdo_req_t req_i,
+    input  logic        [RdoLanes-1:0] req_valid_i,
+    output logic        [RdoLanes-1:0] req_ready_o,
+    input  dy_rdo_req_t [RdoLanes-1:0] req_i,
 
     output logic             [1:0] orig_req_valid_o,
     output dy_rdo_orig_req_t [1:0] orig_req_o,
@@ -32,26 +32,26 @@ module dy_rdo
 );
 
   localparam int unsigned NumLanes = RdoLanes;
-  localparam int unsigned LaneSmall = RdoLaneSmall;
   localparam int unsigned LaneLarge = RdoLaneLarge;
 
   // ===========================================================================
-  // Lane select
+  // Request ports
   // ===========================================================================
 
-  logic                       req_large;
-  dy_rdo_job_t                req_job;
+  // Every lane has its own port, so a request that waits for a full queue of
+  // one lane never holds back the other lane.
+  dy_rdo_job_t [NumLanes-1:0] req_job;
   logic        [NumLanes-1:0] lane_req_valid;
   logic        [NumLanes-1:0] lane_req_ready;
 
-  assign req_large = (req_i.plane == PlaneY) ? (req_i.level >= Level16) : (req_i.level >= Level8);
-
   always_comb begin
-    req_job          = '0;
-    req_job.req      = req_i;
-    req_job.log2n    = dy_log2n_t'(req_i.level) + 4'd2;
-    req_job.dst      = (req_i.plane == PlaneY) && (req_i.level == Level4);
-    req_job.scan_idx = scan_idx_of(req_i.plane, req_i.level, req_i.mode);
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      req_job[lane]          = '0;
+      req_job[lane].req      = req_i[lane];
+      req_job[lane].log2n    = dy_log2n_t'(req_i[lane].level) + 4'd2;
+      req_job[lane].dst      = (req_i[lane].plane == PlaneY) && (req_i[lane].level == Level4);
+      req_job[lane].scan_idx = scan_idx_of(req_i[lane].plane, req_i[lane].level, req_i[lane].mode);
+    end
   end
 
   // Requests are refused while in reset and in the cycle it ends
@@ -65,10 +65,8 @@ module dy_rdo
     end
   end
 
-  assign lane_req_valid[LaneSmall] = req_valid_i && accept_q && !req_large;
-  assign lane_req_valid[LaneLarge] = req_valid_i && accept_q && req_large;
-  assign req_ready_o               = accept_q && (req_large ? lane_req_ready[LaneLarge] :
-                                                              lane_req_ready[LaneSmall]);
+  assign lane_req_valid = req_valid_i & {NumLanes{accept_q}};
+  assign req_ready_o    = lane_req_ready & {NumLanes{accept_q}};
 
   // ===========================================================================
   // Lanes
@@ -91,7 +89,7 @@ module dy_rdo
         .pred_wr_i       (pred_wr_i),
         .req_valid_i     (lane_req_valid[lane]),
         .req_ready_o     (lane_req_ready[lane]),
-        .req_i           (req_job),
+        .req_i           (req_job[lane]),
         .orig_req_valid_o(orig_req_valid_o[lane]),
         .orig_req_o      (orig_req_o[lane]),
         .orig_rsp_i      (orig_rsp_i[lane]),
@@ -124,12 +122,19 @@ module dy_rdo
   end
 
 `ifndef SYNTHESIS
-  a_req_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                                       req_valid_i && !req_ready_o |=> req_valid_i &&
-                                       $stable(
-      req_i
-  ));
+  for (genvar lane = 0; lane < NumLanes; lane++) begin : gen_port_check
+    a_req_stable :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      req_valid_i[lane] && !req_ready_o[lane] |=> req_valid_i[lane] && $stable(
+        req_i[lane]
+    ));
+
+    a_req_lane :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      req_valid_i[lane] |-> ((req_i[lane].plane == PlaneY) ? (req_i[lane].level >= Level16) :
+                                                             (req_i[lane].level >= Level8))
+                            == (lane == LaneLarge));
+  end
 
   localparam int unsigned NumRdoCand = Cfg.NumRdoCand;
   localparam int unsigned NumChromaCand = 2;
@@ -146,12 +151,14 @@ module dy_rdo
                                        int'(pred_wr_i.cand) < NumChromaCand);
   a_req_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                                       req_valid_i && req_i.plane == PlaneY && req_large |->
-                                       int'(req_i.pred_slot) < NumRdoCand);
-  a_req_chroma_slot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                                       req_valid_i && req_i.plane != PlaneY |->
-                                       int'(req_i.pred_slot) < NumChromaCand);
+                                       req_valid_i[LaneLarge] && req_i[LaneLarge].plane == PlaneY
+                                       |-> int'(req_i[LaneLarge].pred_slot) < NumRdoCand);
+  for (genvar lane = 0; lane < NumLanes; lane++) begin : gen_chroma_slot_check
+    a_req_chroma_slot :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                                         req_valid_i[lane] && req_i[lane].plane != PlaneY |->
+                                         int'(req_i[lane].pred_slot) < NumChromaCand);
+  end
   for (genvar lane = 0; lane < NumLanes; lane++) begin : gen_lane_check
     a_lane_plane :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -57,10 +57,13 @@ module dy_sched
 
   function automatic dy_ref_slot_t pass_slot(dy_pass_kind_e kind, dy_plane_e plane,
                                              dy_level_t level);
+    dy_ref_slot_t slot;
     if (kind == PassChroma) begin
-      return (plane == PlaneCr) ? dy_ref_slot_t'(SlotCr) : dy_ref_slot_t'(SlotCb);
+      slot = (plane == PlaneCr) ? dy_ref_slot_t'(SlotCr) : dy_ref_slot_t'(SlotCb);
+    end else begin
+      slot = dy_ref_slot_t'(level);
     end
-    return dy_ref_slot_t'(level);
+    return slot;
   endfunction
 
   // A capture in progress makes its slots unusable until its done pulse

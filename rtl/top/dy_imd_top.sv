@@ -131,9 +131,9 @@ module dy_imd_top
   dy_pred_wr_t                                              pred_wr;
 
   // RDO datapath
-  logic                                                     rdo_req_valid;
-  logic                                                     rdo_req_ready;
-  dy_rdo_req_t                                              rdo_req;
+  logic              [    RdoLanes-1:0]                     rdo_req_valid;
+  logic              [    RdoLanes-1:0]                     rdo_req_ready;
+  dy_rdo_req_t       [    RdoLanes-1:0]                     rdo_req;
   logic              [    RdoLanes-1:0]                     rdo_data_valid;
   dy_rdo_data_t      [    RdoLanes-1:0]                     rdo_data;
   logic              [    RdoLanes-1:0]                     rdo_rsp_valid;

@@ -36,6 +36,11 @@ module dy_unit_rdo_tb;
   logic                   req_valid;
   logic                   req_ready;
   dy_rdo_req_t            req;
+  logic                   side_valid;
+  dy_rdo_req_t            side_req;
+  logic             [1:0] port_valid;
+  logic             [1:0] port_ready;
+  dy_rdo_req_t      [1:0] port_req;
   logic             [1:0] orig_req_valid;
   dy_rdo_orig_req_t [1:0] orig_req;
   dy_rdo_orig_rsp_t [1:0] orig_rsp;
@@ -52,9 +57,9 @@ module dy_unit_rdo_tb;
       .weights_i       (weights),
       .pred_wr_valid_i (pred_wr_valid),
       .pred_wr_i       (pred_wr),
-      .req_valid_i     (req_valid),
-      .req_ready_o     (req_ready),
-      .req_i           (req),
+      .req_valid_i     (port_valid),
+      .req_ready_o     (port_ready),
+      .req_i           (port_req),
       .orig_req_valid_o(orig_req_valid),
       .orig_req_o      (orig_req),
       .orig_rsp_i      (orig_rsp),
@@ -63,6 +68,16 @@ module dy_unit_rdo_tb;
       .rsp_valid_o     (rsp_valid),
       .rsp_o           (rsp)
   );
+
+  // Requests go to the port of their lane. The side request drives the large
+  // port alone, so that dr20 can hold it there while a 4x4 uses the small port.
+  always_comb begin
+    port_valid[0] = req_valid && !is_large(req);
+    port_valid[1] = (req_valid && is_large(req)) || side_valid;
+    port_req[0]   = req;
+    port_req[1]   = side_valid ? side_req : req;
+    req_ready     = is_large(req) ? port_ready[1] && !side_valid : port_ready[0];
+  end
 
   // ===========================================================================
   // RDO original store, fixed latency 2
@@ -583,6 +598,98 @@ module dy_unit_rdo_tb;
     end
   endtask
 
+  // The large port is held with a full queue while a 4x4 arrives at the
+  // small port, which must take it in its first cycle. The handshakes are
+  // counted on the clock edge, apart from the stimulus.
+  int unsigned small_waits;
+  int unsigned small_taken;
+  int unsigned small_beside_held;
+
+  always @(posedge clk) begin
+    if (rst_n && port_valid[0]) begin
+      if (!port_ready[0]) begin
+        small_waits <= small_waits + 1;
+      end else begin
+        small_taken <= small_taken + 1;
+        if (port_valid[1] && !port_ready[1]) small_beside_held <= small_beside_held + 1;
+      end
+    end
+  end
+
+  task automatic dr20();
+    expect_t     large_tus [$];
+    expect_t     entry;
+    expect_t     quad;
+    int          qp_prime;
+    int          sent;
+    int unsigned waits;
+    int unsigned taken;
+    int unsigned beside;
+    for (int round = 0; round < 4; round++) begin
+      large_tus.delete();
+      qp_prime = $urandom_range(51 + QpBdOffset);
+      for (int t = 0; t < 4; t++) begin
+        prepare(dy_tile_t'(t), PlaneY, 32, 32, 32, qp_prime, 200, '0, 1'b0, dy_epoch_t'(round),
+                entry);
+        large_tus.push_back(entry);
+      end
+      prepare(dy_tile_t'(round % 4), PlaneY, 4, 4 * round, 0, qp_prime, 40, '0, 1'b0,
+              dy_epoch_t'(round), quad);
+
+      // Luma 32x32 TUs on the large port back to back until one waits
+      sent = 0;
+      side_valid <= 1'b1;
+      side_req   <= large_tus[0].request;
+      @(posedge clk);
+      while (port_ready[1] && sent < 3) begin
+        large_tus[sent].issued = cycle;
+        pending.push_back(large_tus[sent]);
+        sent++;
+        side_req <= large_tus[sent].request;
+        @(posedge clk);
+      end
+      if (port_ready[1]) begin
+        side_valid <= 1'b0;
+        fail("the large lane took four 32x32 TUs without a wait");
+        large_tus[sent].issued = cycle;
+        pending.push_back(large_tus[sent]);
+        drain();
+        continue;
+      end
+
+      // A 4x4 while the large request waits
+      lane_latency[0].delete();
+      waits  = small_waits;
+      taken  = small_taken;
+      beside = small_beside_held;
+      req_valid <= 1'b1;
+      req       <= quad.request;
+      do @(posedge clk); while (!req_ready);
+      quad.issued = cycle;
+      pending.push_back(quad);
+      req_valid <= 1'b0;
+      @(posedge clk);
+      $display("dr20: %0d large TUs taken, 4x4 waited %0d cycles, taken beside a held request %0d",
+               sent, small_waits - waits, small_beside_held - beside);
+      if (small_taken - taken != 1 || small_waits != waits) begin
+        fail($sformatf("4x4 waited %0d cycles at the small port", small_waits - waits));
+      end
+      if (small_beside_held - beside != 1) begin
+        fail("the large port was not held when the 4x4 was taken");
+      end
+
+      // Release the waiting 32x32
+      while (!port_ready[1]) @(posedge clk);
+      large_tus[sent].issued = cycle;
+      pending.push_back(large_tus[sent]);
+      side_valid <= 1'b0;
+      drain();
+      if (lane_latency[0].size() != 1 || lane_latency[0][0] > Dr10Limit) begin
+        fail("the 4x4 beside the held large request missed its lone latency");
+      end
+    end
+  endtask
+
   // Both lanes at once, each fed back to back from predictions written
   // ahead: four luma 32x32 TUs in the large lane (256 beats) and, once its
   // first beat is out, 32 luma 8x8 TUs in the small lane (128 beats). Each
@@ -861,6 +968,8 @@ module dy_unit_rdo_tb;
     rst_n = 1'b1;
     req_valid = 1'b0;
     req = '0;
+    side_valid = 1'b0;
+    side_req = '0;
     pred_wr_valid = 1'b0;
     pred_wr = '0;
     hold_quad = 1'b0;
@@ -892,6 +1001,7 @@ module dy_unit_rdo_tb;
       "sweep_serial":         sweep(1'b1);
       "dr10":                 dr10();
       "full_rate":            full_rate();
+      "dr20":                 dr20();
       "behind":               behind();
       "quad_pair":            quad_pair();
       "quad_burst":           quad_burst();
