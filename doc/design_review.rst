@@ -216,12 +216,15 @@ The findings are listed in the following table.
        16×16 requests, two fill the large queue and the third waits at the
        port. Tile A's 4×4 request behind it waits until the large lane takes
        its next TU, up to 64 cycles at one beat per cycle.
-     - Proposed and not made: one request port per queue, or a port that
-       passes any request whose queue has room.
-     - ``perf_4k_off`` and ``chain_nxn`` print the wait from shortlist to
-       RDO request in their ``PERF`` lines. No unit test fills the large
-       queue ahead of a 4×4 request.
-     - open
+     - The RDO datapath has one request port per lane, and the quadtree
+       merges the four tiles' requests of each lane on their own. A waiting
+       large-lane request holds back only large-lane requests, and the
+       quadtree's limit of three large-lane jobs in flight is removed.
+     - RDO unit test ``dr20`` holds a 32×32 request at the large-lane port
+       behind a full queue and requires a 4×4 request to be taken in its
+       first cycle. ``perf_4k_off`` and ``chain_nxn`` print the wait from
+       shortlist to RDO request of 4×4 and 8×8 PUs in their ``PERF`` lines.
+     - ``dr20`` passes in both variants
    * - DR-21
      - low
      - Every 4×4 TU takes the fast path, so the small lane's transform

@@ -84,7 +84,8 @@ pass done (dy_pass_t)         predictor        scheduler,         push
                                                quadtree
 rmd (dy_rmd_rsp_t)            predictor        quadtree           push
 pred wr (dy_pred_wr_t)        predictor        RDO                push
-rdo req (dy_rdo_req_t)        quadtree         RDO                valid/ready
+rdo req (dy_rdo_req_t)        quadtree         RDO, one port      valid/ready
+                                               per lane
 rdo data (dy_rdo_data_t)      RDO, one port    quadtree           push, before rsp
                               per lane
 rdo rsp (dy_rdo_rsp_t)        RDO, one port    quadtree           push
@@ -109,12 +110,14 @@ lane, 1 for the large-TU lane). A data beat carries recon beat ``b`` of a TU
 in scan order). Beats of one TU leave in beat order on consecutive cycles, and
 the response of a TU follows its last beat on the same port.
 
-Both lanes take requests through the one rdo req port, and a request that is
-offered stays until it is accepted. Each tile therefore keeps one request
-channel per lane, and the quadtree offers a large-lane request only while
-fewer than three large-lane jobs are in flight. The large lane's two-entry
-queue then always has room for it, so a waiting 16×16 or 32×32 request never
-holds a 4×4 request of any tile behind it at the port.
+Each RDO lane also has its own rdo req port with the same index. A request
+that is offered stays until it is accepted. Every tile keeps one request
+channel per lane, and the quadtree merges the four tiles' channels of a lane
+round-robin onto that lane's port. A 16×16 or 32×32 request that waits for a
+full large-lane queue therefore holds back only other large-lane requests.
+Luma 4×4 and 8×8 requests and chroma 4×4 requests use the small-lane port,
+and every other request uses the large-lane port. The RDO datapath asserts
+that every request arrives at the port of its lane.
 
 The RDO store keeps two regions per tile. Region ready means the oldest region
 of the tile is in the store and next region ready means the one after it is.
@@ -250,8 +253,9 @@ The grant is a register output, so no path runs from a requester through the
 scheduler and back in one cycle. A grant names the pass that the scheduler
 took in the cycle before, and in the cycle of the grant the requester already
 shows its next pass, or drops its request after its last one. A requester can
-therefore take a pass in every cycle. A PU engine offers its first pass in the
-cycle of its start, which is the cycle of the capture's done pulse.
+therefore take a pass in every cycle. A PU engine starts in the cycle of the
+capture's done pulse and offers its first pass in the next cycle, which is
+the first cycle in which the scheduler counts the reference slot as captured.
 
 3.2 Chain timing
 ----------------
@@ -264,7 +268,7 @@ each other on consecutive cycles when the predictor accepts them.
 Step                                                    Cycles
 ======================================================  ======
 references ready to first pass taken by the predictor   1
-shortlist to RDO request offered                        0
+shortlist to RDO request offered                        1
 last RDO response to commit offered                     1
 commit accepted to next open offered                    1
 ======================================================  ======
@@ -287,16 +291,55 @@ cancelled child's jobs have drained. When the child has an RDO job in flight,
 that wait is the rest of the job's RDO latency, which sets the longest node
 resolution.
 
+3.3 Timing
+----------
+
+The quadtree and the scheduler meet 575 MHz with logic that starts and ends
+at registers wherever a long compare or a wide multiplexer would otherwise
+meet a port. The registers of the following table exist for timing only and
+change no decision. Each copy carries an assertion that it equals the value
+it replaces whenever that value is read.
+
+===================  ==================  =========================================
+Register             Unit                Holds
+===================  ==================  =========================================
+``width_q``,         ``dy_quadtree``     picture size, copied from the descriptor
+``height_q``                             in every cycle (``a_size_settled``)
+``open_forced_q``    ``dy_qt_walk``      forced levels of the node being opened,
+                                         valid from the state after the open
+                                         request (``a_open_forced_valid``)
+``pick_q``           ``dy_qt_pu``        winning candidate, from the cost and
+                                         list index that the result registers
+                                         take at the same edge (``a_pick_exact``)
+===================  ==================  =========================================
+
+The descriptor is static while a job runs and settles at least three cycles
+before START, so the registered picture size is exact from the start pulse
+on. The forced flags keep the picture size and the node adders off the path
+from the capture's done pulse to the engine starts. The registered pick keeps
+the 48-bit cost compare off the path from the walk to the held-set edge
+multiplexer, the commit port and the copy queue.
+
+An RDO request leaves a PU engine from its state registers. A 4×4 or 8×8
+shortlist that finds its bank free claims the bank in its own cycle and
+requests in the next, which adds one cycle to the 4×4 loop against an
+offer in the shortlist's cycle. A PU engine offers its first pass in the
+cycle after the capture's done pulse (section 3.1), so ``open_done`` reaches
+no scheduler register.
+
+No path of the quadtree runs from an input port to an output port, and
+every output is driven from registers through the tile arbiters and the
+per-tile channel multiplexers.
+
 4 RDO Datapath
 ==============
 
-The RDO datapath has two lanes. The small-TU lane takes luma 4×4 and 8×8
-and chroma 4×4 TUs, and the large-TU lane takes every larger TU. Requests
-share one port and are steered by size. A request waits at the port while
-its queue is full, and holds back any request for the other lane behind it.
-Inside the small lane every 4×4 TU, luma or chroma, takes the fast path of
-section 4.1 and every 8×8 TU takes the buffered stages. The large lane has
-the buffered stages only.
+The RDO datapath has two lanes. The small-TU lane takes luma 4×4 and 8×8 and
+chroma 4×4 TUs, and the large-TU lane takes every larger TU. Each lane has its
+own request port, and a request waits at its port while its queue is full
+without holding back the other lane. Inside the small lane every 4×4 TU, luma
+or chroma, takes the fast path of section 4.1 and every 8×8 TU takes the
+buffered stages. The large lane has the buffered stages only.
 
 The buffered stages are in order and end in the inverse row transform,
 which issues one beat per cycle. Every beat reads its recon strip and the
