@@ -35,16 +35,18 @@ module dy_rdo_dct_mcm #(
   endfunction
 
   function automatic int first_use(input int index);
-    for (int other = 0; other < index; other++) begin
+    int first;
+    first = index;
+    for (int other = index - 1; other >= 0; other--) begin
       if ((int'(Consts[other]) >> trailing_zeros(
               int'(Consts[other])
           )) == (int'(Consts[index]) >> trailing_zeros(
               int'(Consts[index])
           ))) begin
-        return other;
+        first = other;
       end
     end
-    return index;
+    return first;
   endfunction
 
   function automatic int digit_count(input int value);
@@ -64,12 +66,14 @@ module dy_rdo_dct_mcm #(
   function automatic int digit_position(input int value, input int index);
     int count;
     int position;
+    int result;
     count    = 0;
     position = 0;
+    result   = 0;
     while (value != 0) begin
       if (value % 2 != 0) begin
         if (count == index) begin
-          return position;
+          result = position;
         end
         value = value - (2 - (value % 4));
         count++;
@@ -77,23 +81,25 @@ module dy_rdo_dct_mcm #(
       value = value / 2;
       position++;
     end
-    return 0;
+    return result;
   endfunction
 
   function automatic bit digit_negative(input int value, input int index);
     int count;
-    count = 0;
+    bit result;
+    count  = 0;
+    result = 1'b0;
     while (value != 0) begin
       if (value % 2 != 0) begin
         if (count == index) begin
-          return (value % 4) == 3;
+          result = (value % 4) == 3;
         end
         value = value - (2 - (value % 4));
         count++;
       end
       value = value / 2;
     end
-    return 1'b0;
+    return result;
   endfunction
 
   // The top two digits of a fundamental form its lead pair and the lower one
@@ -102,37 +108,41 @@ module dy_rdo_dct_mcm #(
     int odd;
     int top;
     int next;
-    odd = value >> trailing_zeros(value);
-    if (digit_count(odd) < 2) begin
-      return 1'b0;
+    bit uses;
+    odd  = value >> trailing_zeros(value);
+    uses = 1'b0;
+    if (digit_count(odd) >= 2) begin
+      top  = digit_position(odd, digit_count(odd) - 1);
+      next = digit_position(odd, digit_count(odd) - 2);
+      uses = top - next == span && digit_negative(odd, digit_count(odd) - 2) == negative;
     end
-    top  = digit_position(odd, digit_count(odd) - 1);
-    next = digit_position(odd, digit_count(odd) - 2);
-    return top - next == span && digit_negative(odd, digit_count(odd) - 2) == negative;
+    return uses;
   endfunction
 
   function automatic bit tail_uses(input int value, input int span, input bit negative);
     int odd;
     bit differ;
-    odd = value >> trailing_zeros(value);
-    if (digit_count(odd) != 4) begin
-      return 1'b0;
+    bit uses;
+    odd  = value >> trailing_zeros(value);
+    uses = 1'b0;
+    if (digit_count(odd) == 4) begin
+      differ = digit_negative(odd, 1) != digit_negative(odd, 0);
+      uses   = digit_position(odd, 1) - digit_position(odd, 0) == span && differ == negative;
     end
-    differ = digit_negative(odd, 1) != digit_negative(odd, 0);
-    return digit_position(odd, 1) - digit_position(odd, 0) == span && differ == negative;
+    return uses;
   endfunction
 
   function automatic bit basic_needed(input int span, input bit negative);
     int value;
     bit used;
+    bit needed;
+    needed = 1'b0;
     for (int index = 0; index < Count; index++) begin
-      value = int'(Consts[index]);
-      used  = lead_uses(value, span, negative) || tail_uses(value, span, negative);
-      if (value != 0 && used) begin
-        return 1'b1;
-      end
+      value  = int'(Consts[index]);
+      used   = lead_uses(value, span, negative) || tail_uses(value, span, negative);
+      needed = needed || (value != 0 && used);
     end
-    return 1'b0;
+    return needed;
   endfunction
 
   // ===========================================================================

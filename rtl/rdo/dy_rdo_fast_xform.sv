@@ -38,10 +38,7 @@ module dy_rdo_fast_xform
     int sample;
     freq   = Inverse ? in : out;
     sample = Inverse ? out : in;
-    if (kind == 1) begin
-      return int'(DstMatrix[freq][sample]);
-    end
-    return int'(DctMatrix[8*freq][sample]);
+    return (kind == 1) ? int'(DstMatrix[freq][sample]) : int'(DctMatrix[8*freq][sample]);
   endfunction
 
   // Positions of the +1 (negative = 0) or -1 digits of the canonical form
@@ -77,21 +74,21 @@ module dy_rdo_fast_xform
   function automatic int term_code(input int kind, input int point, input int term);
     logic [Digits-1:0] mask;
     int                index;
+    int                code;
     index = 0;
+    code  = -1;
     for (int in = 0; in < 4; in++) begin
       for (int negative = 0; negative < 2; negative++) begin
         mask = digit_mask(weight(kind, point, in), negative[0]);
         for (int pos = 0; pos < Digits; pos++) begin
-          if (mask[pos]) begin
-            if (index == term) begin
-              return in * 32 + pos * 2 + negative;
-            end
-            index++;
+          if (mask[pos] && index == term) begin
+            code = in * 32 + pos * 2 + negative;
           end
+          index += int'(mask[pos]);
         end
       end
     end
-    return -1;
+    return code;
   endfunction
 
   function automatic int term_count(input int kind, input int point, input bit negative_only);

@@ -85,37 +85,39 @@ module dy_rdo_lane
   function automatic logic pred_slot_base(input dy_pass_kind_e kind, input dy_level_t level,
                                           input dy_plane_e plane, input dy_tile_t tile,
                                           input dy_cand_idx_t cand, output pred_addr_t base);
-    int chroma_slot;
+    int   chroma_slot;
+    logic hit;
     chroma_slot = int'(tile) * 4 + ((plane == PlaneCr) ? 2 : 0) + int'(cand[0]);
     base        = '0;
+    hit         = 1'b0;
     if (!LargeLane) begin
       if (kind == PassRmd && level == Level4) begin
         base = pred_addr_t'(SmallL0Base + int'(tile) * SmallL0Pairs + int'(cand[2:1]));
-        return 1'b1;
+        hit  = 1'b1;
       end
       if (kind == PassRmd && level == Level8) begin
         base = pred_addr_t'(SmallL1Base + (int'(tile) * 8 + int'(cand)) * 2);
-        return 1'b1;
+        hit  = 1'b1;
       end
       if (kind == PassChroma && level == Level4) begin
         base = pred_addr_t'(SmallChBase + chroma_slot);
-        return 1'b1;
+        hit  = 1'b1;
       end
     end else begin
       if (kind == PassRdo && level == Level16) begin
         base = pred_addr_t'(LargeL2Base + (int'(tile) * NumRdoCand + int'(cand)) * 8);
-        return 1'b1;
+        hit  = 1'b1;
       end
       if (kind == PassRdo && level == Level32) begin
         base = pred_addr_t'(LargeL3Base + (int'(tile) * NumRdoCand + int'(cand)) * 32);
-        return 1'b1;
+        hit  = 1'b1;
       end
       if (kind == PassChroma && (level == Level8 || level == Level16)) begin
         base = pred_addr_t'(LargeChBase + chroma_slot * 8);
-        return 1'b1;
+        hit  = 1'b1;
       end
     end
-    return 1'b0;
+    return hit;
   endfunction
 
   // ===========================================================================

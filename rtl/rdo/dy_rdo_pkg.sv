@@ -201,18 +201,17 @@ package dy_rdo_pkg;
 
   function automatic dy_scan_idx_t scan_idx_of(input dy_plane_e plane, input dy_level_t level,
                                                input dy_mode_t mode);
-    logic small_tu;
+    logic         small_tu;
+    dy_scan_idx_t scan_idx;
     small_tu = (plane == PlaneY) ? (level <= Level8) : (level == Level4);
-    if (!small_tu) begin
-      return 2'd0;
+    if (small_tu && mode >= 6'd6 && mode <= 6'd14) begin
+      scan_idx = 2'd2;
+    end else if (small_tu && mode >= 6'd22 && mode <= 6'd30) begin
+      scan_idx = 2'd1;
+    end else begin
+      scan_idx = 2'd0;
     end
-    if (mode >= 6'd6 && mode <= 6'd14) begin
-      return 2'd2;
-    end
-    if (mode >= 6'd22 && mode <= 6'd30) begin
-      return 2'd1;
-    end
-    return 2'd0;
+    return scan_idx;
   endfunction
 
   // ===========================================================================

@@ -66,14 +66,16 @@ module dy_rdo_xform
   // Candidate k of a slot is one (size, output cycle) pair, smallest size first
   function automatic int candidate_size(input int candidate);
     int first;
-    first = 0;
+    int result;
+    first  = 0;
+    result = MaxLog2n;
     for (int size = MinLog2n; size <= MaxLog2n; size++) begin
-      if (candidate < first + (1 << (size - 2))) begin
-        return size;
+      if (candidate >= first && candidate < first + (1 << (size - 2))) begin
+        result = size;
       end
       first += 1 << (size - 2);
     end
-    return MaxLog2n;
+    return result;
   endfunction
 
   function automatic int candidate_count(input int candidate);
@@ -96,14 +98,16 @@ module dy_rdo_xform
   // Forward engine output that carries frequency freq of a 2**size-point DCT
   function automatic int forward_element(input int size, input int freq);
     int zeros;
-    if (freq == 0) begin
-      return 0;
+    int element;
+    element = 0;
+    if (freq != 0) begin
+      zeros = 0;
+      while ((freq >> zeros) % 2 == 0) begin
+        zeros++;
+      end
+      element = (1 << (size - zeros - 1)) + (freq >> (zeros + 1));
     end
-    zeros = 0;
-    while ((freq >> zeros) % 2 == 0) begin
-      zeros++;
-    end
-    return (1 << (size - zeros - 1)) + (freq >> (zeros + 1));
+    return element;
   endfunction
 
   function automatic int slot_element(input int slot, input int size, input int count);
