@@ -227,11 +227,13 @@ The findings are listed in the following table.
      - Every 4×4 TU takes the fast path, so the small lane's transform
        instances receive 8-point strips only, yet their 4-point outputs and
        DST blocks are still built. They are logic that never carries a job.
-     - Proposed: build the small lane's instances without the 4-point
-       outputs and the DST blocks.
+     - Fixed: no ``dy_rdo_xform`` builds 4-point outputs or a DST, and the
+       small lane's engines see a constant size of 8 points. The assertion
+       ``a_size_in_range`` checks that no 4-point strip arrives.
      - Cell count of the small lane's ``dy_rdo_xform`` sets before and
-       after, with the command of microarchitecture section 8.4
-     - open
+       after, with the command of microarchitecture section 8.4 (four
+       instances, 291,522 and 198,452 generic cells), and the RDO unit tests
+     - closed
    * - DR-22
      - high
      - The neighbor manager pulses ``open_done`` one cycle before it writes

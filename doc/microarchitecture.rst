@@ -594,26 +594,25 @@ A size below the largest one passes through the larger stages. The forward
 butterfly adds zero in place of the mirrored sample, and the inverse feeds
 zeros to the odd parts above the size. A 16-point transform therefore runs in
 the even part of the 32-point engine, and every size leaves its results on
-fixed engine outputs. The 4-point DST (``dy_rdo_dst``) is a separate
-shift-and-add block of the small lane whose results replace the 4-point DCT
-outputs when the job is a luma 4×4.
+fixed engine outputs. Every 4×4 TU takes the fast path of section 4.1, so
+neither lane builds 4-point outputs or a DST. The small lane's instances
+handle the 8-point size only, and their engines see a constant size.
 
 The lanes differ as shown in the following table.
 
-=====  ==========  ==========  ===  =================  ========================
-Lane   MaxLog2n    Sizes       DST  Vectors per cycle  Engines per instance
-=====  ==========  ==========  ===  =================  ========================
-Small  3           4, 8        yes  4                  four 8-point, four DST
-Large  5           8, 16, 32   no   2                  two 32-point
-=====  ==========  ==========  ===  =================  ========================
+=====  ==========  ==========  =================  ========================
+Lane   MaxLog2n    Sizes       Vectors per cycle  Engines per instance
+=====  ==========  ==========  =================  ========================
+Small  3           8           4                  four 8-point
+Large  5           8, 16, 32   2                  two 32-point
+=====  ==========  ==========  =================  ========================
 
 The large lane's engines take vectors 0 and 1 from ``strip_i`` in the load
 cycle and vectors 2 and 3 from the strip register one cycle later. A strip
 occupies them for two cycles, so the large lane does not accept a 4-point
-transform, and the assertion ``a_size_in_range`` checks this. The dispatcher
-sends every 4×4 TU to the small lane, where the fast path takes it, so the
-small lane's instances now receive 8-point strips only. Their 4-point
-outputs and DST blocks are still built and carry no job.
+transform. The dispatcher sends every 4×4 TU to the small lane, where the
+fast path takes it, so neither lane's instances receive a 4-point strip.
+The assertion ``a_size_in_range`` checks both.
 
 8.2 Constant multiplication
 ---------------------------
@@ -665,24 +664,29 @@ each parameter set that the lanes instantiate. Each figure comes from Yosys
    yosys -p "read_slang -D SYNTHESIS --top dy_rdo_xform -GMaxLog2n=<L>
              -GInverse=<I> -GRasterOut=<R> -GOutWidth=<W>
              rtl/pkg/dy_pkg.sv rtl/rdo/dy_rdo_pkg.sv rtl/rdo/dy_rdo_dct_*.sv
-             rtl/rdo/dy_rdo_dst.sv rtl/rdo/dy_rdo_xform.sv;
+             rtl/rdo/dy_rdo_xform.sv;
              synth -flatten -noabc -top dy_rdo_xform; stat"
 
-The matrix-product column is the same command on the previous
+The matrix-product column is the same command on the earlier
 ``dy_rdo_xform``, which multiplied every operand by a selected coefficient
-(16 slots times N general multipliers).
+(16 slots times N general multipliers). The butterfly column is the same
+command on the butterfly engines while the small lane still built its
+4-point outputs and DST blocks, and the last column on the current small-lane
+sets, which build neither. The large-lane sets lost only the unused DST bit
+of their control stages and were not run again.
 
-==========================  =====  =========  ==============  ==============
-Parameter set               Uses   Instances  Matrix product  Butterflies
-==========================  =====  =========  ==============  ==============
+==========================  =====  =========  ==============  ===========  ========
+Parameter set               Uses   Instances  Matrix product  Butterflies  Current
+==========================  =====  =========  ==============  ===========  ========
 L = 5, forward              large  2          544,380         297,688
 L = 5, inverse              large  1          515,094         289,637
 L = 5, inverse, raster      large  1          565,221         289,701
-L = 3, forward              small  2          131,497         72,810
-L = 3, inverse              small  1          130,214         72,762
-L = 3, inverse, raster      small  1          149,268         73,140
+L = 3, forward              small  2          131,497         72,810       49,246
+L = 3, inverse              small  1          130,214         72,762       49,948
+L = 3, inverse, raster      small  1          149,268         73,140       50,012
 All eight instances                           2,711,551       1,466,236
-==========================  =====  =========  ==============  ==============
+Small lane (four)                             542,476         291,522      198,452
+==========================  =====  =========  ==============  ===========  ========
 
 The raster sets use ``OutWidth`` 18 and the others 16. The matrix product
 held 16 × N general multipliers per instance, 2,560 in all, and the synthesis

@@ -47,7 +47,6 @@ rtl/rdo/dy_rdo_dct_fwd.sv
 rtl/rdo/dy_rdo_dct_inv.sv
 rtl/rdo/dy_rdo_dct_mcm.sv
 rtl/rdo/dy_rdo_dct_sum.sv
-rtl/rdo/dy_rdo_dst.sv
 rtl/rdo/dy_rdo_fast.sv
 rtl/rdo/dy_rdo_fast_rate.sv
 rtl/rdo/dy_rdo_fast_xform.sv

@@ -63,7 +63,6 @@ module dy_rdo_col
     logic                   tu_first;
     logic                   tu_last;
     dy_log2n_t              log2n;
-    logic                   dst;
     logic [T1SlotWidth-1:0] t1_half;
     logic [T2SlotWidth-1:0] t2_half;
   } issue_t;
@@ -117,7 +116,6 @@ module dy_rdo_col
   logic      [T1SlotWidth-1:0] t1_half_q;
   logic      [T2SlotWidth-1:0] t2_half_q;
   dy_log2n_t                   log2n_q;
-  logic                        dst_q;
   index_t                      strip_q;
   index_t                      block_q;
   index_t                      block_last;
@@ -175,7 +173,6 @@ module dy_rdo_col
       t1_half_q <= t1_half_i;
       t2_half_q <= t2_half_i;
       log2n_q   <= job_i.log2n;
-      dst_q     <= job_i.dst;
     end
   end
 
@@ -195,7 +192,6 @@ module dy_rdo_col
           tu_first: (strip_q == '0 && block_q == '0),
           tu_last: issue_last,
           log2n: log2n_q,
-          dst: dst_q,
           t1_half: t1_half_q,
           t2_half: t2_half_q
       };
@@ -239,7 +235,6 @@ module dy_rdo_col
       .load_i(issue_q.valid && issue_q.strip_last),
       .strip_i(fwd_strip),
       .log2n_i(issue_q.log2n),
-      .dst_i(issue_q.dst),
       .shift_i(dy_shift_t'(issue_q.log2n) + dy_shift_t'(6)),
       .clip_i(1'b1),
       .meta_i(
@@ -373,7 +368,6 @@ module dy_rdo_col
       .load_i(dequant_valid && dequant_meta.block_last),
       .strip_i(inv_strip),
       .log2n_i(dequant_meta.log2n),
-      .dst_i(job_q[dequant_meta.half].dst),
       .shift_i(dy_shift_t'(7)),
       .clip_i(1'b1),
       .meta_i(

@@ -62,7 +62,6 @@ module dy_rdo_load
     logic                   strip_last;
     logic                   tu_last;
     dy_log2n_t              log2n;
-    logic                   dst;
     logic [T1SlotWidth-1:0] slot;
     dy_side_slot_t          side_slot;
     logic                   upper;
@@ -156,7 +155,6 @@ module dy_rdo_load
           strip_last: (block_q == block_last),
           tu_last: issue_last,
           log2n: job_q.log2n,
-          dst: job_q.dst,
           slot: slot_q,
           side_slot: job_q.side_slot,
           upper: upper_q
@@ -293,7 +291,6 @@ module dy_rdo_load
       .load_i (arrive.valid && arrive.strip_last),
       .strip_i(residual),
       .log2n_i(arrive.log2n),
-      .dst_i  (arrive.dst),
       .shift_i(row_shift),
       .clip_i (1'b0),
       .meta_i ('{slot: arrive.slot, strip: arrive.strip, tu_last: arrive.tu_last}),

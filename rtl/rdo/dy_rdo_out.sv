@@ -304,7 +304,6 @@ module dy_rdo_out
       .load_i (t2_valid_q && t2_last_q),
       .strip_i(row_strip),
       .log2n_i(entry_job_q[t2_entry_q].log2n),
-      .dst_i  (entry_job_q[t2_entry_q].dst),
       .shift_i(dy_shift_t'(20 - BitDepth)),
       .clip_i (1'b0),
       .meta_i ('{entry: t2_entry_q, log2n: entry_job_q[t2_entry_q].log2n}),

@@ -21,7 +21,6 @@ module dy_rdo_xform
     input logic                                               load_i,
     input logic      [StripRows-1:0][MaxN-1:0][CoefWidth-1:0] strip_i,
     input dy_log2n_t                                          log2n_i,
-    input logic                                               dst_i,
     input dy_shift_t                                          shift_i,
     input logic                                               clip_i,
     input meta_t                                              meta_i,
@@ -39,11 +38,11 @@ module dy_rdo_xform
   // The large lane runs two vectors a cycle, the first pair straight from
   // strip_i in the load cycle and the second from the hold a cycle later. A
   // strip then needs two cycles, so its smallest size is 8. The small lane
-  // runs all four vectors a cycle from the hold and also carries the DST.
+  // runs all four vectors a cycle from the hold. Neither lane builds 4-point
+  // outputs or the DST, because every 4x4 TU takes the fast path.
   localparam int unsigned Groups = (MaxLog2n > 3) ? 2 : 1;
   localparam int unsigned GroupRows = StripRows / Groups;
-  localparam int unsigned MinLog2n = (Groups > 1) ? 3 : 2;
-  localparam bit HasDst = (MinLog2n == 2);
+  localparam int unsigned MinLog2n = 3;
   localparam int unsigned HoldStage = MaxLog2n;  // control stage that fills the hold
   localparam int unsigned SelectStage = Latency - 3;
   localparam int unsigned NumCandidates = MaxBlocks * 2 - (1 << (MinLog2n - 2));
@@ -53,7 +52,6 @@ module dy_rdo_xform
     logic [IndexWidth-1:0] index;
     logic                  last;
     dy_log2n_t             log2n;
-    logic                  dst;
     dy_shift_t             shift;
     logic                  clip;
     meta_t                 meta;
@@ -121,7 +119,6 @@ module dy_rdo_xform
 
   logic      [ GroupRows-1:0][MaxN-1:0][CoefWidth-1:0] held_q;
   dy_log2n_t                                           log2n_q;
-  logic                                                dst_q;
   dy_shift_t                                           shift_q;
   logic                                                clip_q;
   meta_t                                               meta_q;
@@ -148,7 +145,6 @@ module dy_rdo_xform
     if (load_i) begin
       held_q  <= strip_i[StripRows-1-:GroupRows];
       log2n_q <= log2n_i;
-      dst_q   <= dst_i;
       shift_q <= shift_i;
       clip_q  <= clip_i;
       meta_q  <= meta_i;
@@ -163,7 +159,6 @@ module dy_rdo_xform
           index: count_q,
           last: (count_q == count_last),
           log2n: log2n_q,
-          dst: dst_q,
           shift: shift_q,
           clip: clip_q,
           meta: meta_q
@@ -188,6 +183,8 @@ module dy_rdo_xform
   dy_log2n_t                                          engine_log2n;
   logic      [GroupRows-1:0][MaxN-1:0][ AccWidth-1:0] engine_out;
 
+  // A lane of one size gives its engines a constant size, so their size
+  // selects fold away
   always_comb begin
     if (Groups > 1 && load_i) begin
       engine_in    = strip_i[GroupRows-1:0];
@@ -195,6 +192,9 @@ module dy_rdo_xform
     end else begin
       engine_in    = held_q;
       engine_log2n = log2n_q;
+    end
+    if (MinLog2n == MaxLog2n) begin
+      engine_log2n = dy_log2n_t'(MaxLog2n);
     end
   end
 
@@ -244,44 +244,9 @@ module dy_rdo_xform
     end
 
   end else begin : gen_hold_all
-    logic [GroupRows-1:0][MaxN-1:0][AccWidth-1:0] result;
-
-    if (HasDst) begin : gen_dst
-      localparam int unsigned DstWidth = CoefWidth + 9;
-
-      logic [GroupRows-1:0][3:0][DstWidth-1:0] dst_out;
-
-      for (genvar row = 0; row < GroupRows; row++) begin : gen_row
-        dy_rdo_dst #(
-            .Inverse(Inverse),
-            .InWidth(CoefWidth),
-            .Latency(MaxLog2n + 1)
-        ) u_dst (
-            .clk_i(clk_i),
-            .x_i  (engine_in[row][3:0]),
-            .y_o  (dst_out[row])
-        );
-      end
-
-      // DST results take the places of the 4-point DCT outputs
-      always_comb begin
-        result = engine_out;
-        if (ctrl_q[HoldStage].dst) begin
-          for (int row = 0; row < GroupRows; row++) begin
-            for (int freq = 0; freq < 4; freq++) begin
-              result[row][slot_element(freq, 2, 0)] = AccWidth'($signed(dst_out[row][freq]));
-            end
-          end
-        end
-      end
-
-    end else begin : gen_no_dst
-      assign result = engine_out;
-    end
-
     always_ff @(posedge clk_i) begin
       if (hold_en) begin
-        hold_q <= result;
+        hold_q <= engine_out;
       end
     end
   end
@@ -361,9 +326,6 @@ module dy_rdo_xform
   a_size_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                                       load_i |-> (log2n_i >= 4'(MinLog2n) && log2n_i <= 4'(MaxLog2n)));
-  a_dst_four_point :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                                      load_i |-> !dst_i || (HasDst && log2n_i == 4'd2));
   a_shift_nonzero :
   assert property (@(posedge clk_i) disable iff (!rst_ni) load_i |-> (shift_i != '0));
 `endif
