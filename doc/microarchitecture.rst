@@ -368,32 +368,42 @@ A 4×4 TU is a single beat, so the fast path (``dy_rdo_fast``) carries the
 whole block through every step at once, one step per pipeline register,
 with no buffer and no stall. It takes one job per cycle from its own
 two-entry queue. Each step is listed in the following table, counted in
-cycles after the job issues.
+cycles after the job issues. Every input port (prediction, original and
+weights) ends in a register before any arithmetic, and the response leaves
+from a register. The column "Added" marks the registers that these port
+registers add to the path, and the work they moved.
 
-=====  =====================================================================
-Cycle  Work
-=====  =====================================================================
+=====  ======================================================  =====
+Cycle  Work                                                    Added
+=====  ======================================================  =====
 0      RDO store request, prediction buffer read
-1      prediction half, prediction share of the forward row transform
-2      original, forward row transform (DST for luma, DCT for chroma)
-3      forward column transform and 16-bit clip
-4      magnitude times the quantizer scale, plus the rounding offset
-5      shift by ``qbits``, level and sign
-6      dequantization and clip, level counts for the rate
-7      inverse column transform and clip, weighted rate sum with mode bits
-8      inverse row transform plus prediction, and the matching error,
-       λ partial products
-9      recon clip and the data beat, squared errors, λ term
-10     SSE and J, response
-=====  =====================================================================
+1      prediction half into the port register                  yes
+2      original into the port register, prediction share of    yes
+       the forward row transform
+3      forward row transform (DST for luma, DCT for chroma),
+       residual
+4      forward column transform
+5      magnitude times the quantizer scale, plus the rounding
+       offset
+6      shift by ``qbits``, level and sign
+7      dequantization and clip, scan order, level counts for
+       the rate
+8      inverse column transform and clip, weighted rate sum
+       with mode bits from the weights register
+9      inverse row transform plus prediction, and the
+       matching error, λ partial products
+10     recon clip and the data beat, squared errors, λ term
+11     SSE and J into the response register                    yes
+12     response
+=====  ======================================================  =====
 
 A job issues only when three conditions hold. The load of the buffered
 stages must be idle, because both share the lane's RDO store read
 (``orig_req``, fixed latency 2) and the prediction buffer read. The
-buffered stages' output sequencer must have no beat scheduled 9 cycles
-ahead and no response 10 cycles ahead. It knows every result of the next
-12 cycles from its slot stages, so the fast path reserves its two port
-cycles without a separate credit counter. A waiting 4×4 holds back the
+buffered stages' output sequencer must have no beat scheduled 10 cycles
+ahead and no response 12 cycles ahead. Its slot stages hold every beat of
+the next 12 cycles and every response of the next 16, so the fast path
+reserves its two port cycles without a separate credit counter. A waiting 4×4 holds back the
 next load of the buffered stages, so a stream of 8×8 TUs delays it by at
 most the TUs already loaded. The buffered stages never wait for the fast
 path, and the assertions ``a_fast_read_alone``, ``a_fast_beat_alone`` and
@@ -408,10 +418,12 @@ epoch), and matches each response by its tags, so it needs no order between
 TUs. It does need a TU's beats before its response, because it commits the
 held edge samples after the decision.
 
-The lone 4×4 latency, measured by the RDO unit test ``dr10``
-(``make test-unit-rdo-8b`` and ``make test-unit-rdo-10b``), is 11 cycles
-from the request to the data beat and 12 cycles to the response, in both
-variants. The unit test ``quad_burst`` requests 40 4×4 TUs of all four tiles
+The request queue adds one cycle ahead of the issue, and the result
+registers of ``dy_rdo`` one cycle after the lane, so a lone 4×4 takes 12
+cycles from the request to the data beat and 14 cycles to the response.
+The port registers added two cycles to the response and one to the data
+beat. The RDO unit test ``dr10`` (``make test-unit-rdo-8b`` and
+``make test-unit-rdo-10b``) measures both in both variants. The unit test ``quad_burst`` requests 40 4×4 TUs of all four tiles
 and all three planes on consecutive cycles, in eight rounds, and receives
 their 40 beats in 40 consecutive cycles.
 
@@ -700,7 +712,8 @@ which computes all 16 outputs of a 4×4 block in one cycle. Every output is a
 single adder tree over the shifted inputs, one term for each nonzero
 canonical signed digit of its matrix entries, plus an optional added term
 and the rounding constant. The shift and the clip follow the tree, and the
-result is registered. Term k of the DCT and term k of the DST share one
+result is registered. The clip tests the bits above bit 15 of the shifted
+sum, so no comparator follows the carry-propagate adder. Term k of the DCT and term k of the DST share one
 tree input, which the job's DST bit selects. A negative term enters
 inverted, and the ones that complete its negation are added with the
 rounding constant. A butterfly would put a carry-propagate adder ahead of
@@ -708,41 +721,48 @@ the constant products, which leaves no room for the tree in the same cycle,
 so the fast path uses the direct form. The passes are listed in the
 following table.
 
-===============  ==============  ===================  ==========================  ==============  ====
-Pass             Instance        Input                Added term                  Shift           Clip
-===============  ==============  ===================  ==========================  ==============  ====
-prediction row   ``u_pred_row``  prediction           none, matrix negated        0               no
-forward row      ``u_row``       original             prediction row result       BitDepth − 7    no
-forward column   ``u_col``       row results          none                        8               yes
-inverse column   ``u_inv_col``   dequantized levels   none                        7               yes
-inverse row      ``u_inv_row``   column results       prediction × 2^(20−BD)      20 − BitDepth   no
-error row        ``u_inv_diff``  column results,      residual × 2^(20−BD)        20 − BitDepth   no
-                                 matrix negated
-===============  ==============  ===================  ==========================  ==============  ====
+===============  ==============  ===================  ======================  ==============  ====
+Pass             Instance        Input                Added term              Shift           Clip
+===============  ==============  ===================  ======================  ==============  ====
+prediction row   ``u_pred_row``  prediction           none, matrix negated    0               no
+forward row      ``u_row``       original             prediction row result   BitDepth − 7    no
+forward column   ``u_col``       row results          none                    8               no
+inverse column   ``u_inv_col``   dequantized levels   none                    7               yes
+inverse row      ``u_inv_row``   column results       none                    20 − BitDepth   no
+===============  ==============  ===================  ======================  ==============  ====
 
 The forward row pass equals the transform of ``orig − pred``, because the
-prediction's share is subtracted before the rounding. The inverse row pass
-gives ``pred + r′`` directly, because adding a multiple of the divisor
-commutes with the floored shift. The error pass gives ``orig − pred − r′``
-with the rounding constant 2^(s−1) − 1, because the floor of a negated
-quotient is the negated ceiling. The recon step then only clips. A sample
-clipped to 0 has the error ``orig``, and one clipped to the maximum has the
-error ``orig − max``, whose square equals that of the bitwise inverse of
-``orig``. The squares therefore follow a select with no subtraction.
+prediction's share is subtracted before the rounding. The forward column
+pass needs no clip. Every row of the 4-point DCT and DST has magnitudes that
+sum to at most 256, so the residual of at most 2^BitDepth − 1 leaves the row
+pass below 2^15 after its shift of BitDepth − 7, and the column pass keeps
+that bound after its shift of 8. Its largest output is 32,736, and the
+assertion ``a_fast_coef_range`` checks that every output fits 16 bits.
+
+The inverse row pass gives the residual ``r′``, and the recon stage forms
+``pred + r′`` and the error ``orig − pred − r′`` with two short adders.
+The recon step then only clips. A sample clipped to 0 has the error
+``orig``, and one clipped to the maximum has the error ``orig − max``, whose
+square equals that of the bitwise inverse of ``orig``. The squares
+therefore follow a select with no subtraction.
 
 Quantization uses ``|C| = (C XOR s) + s`` for the sign ``s``, and the
 ``+ s`` joins the product sum as a second copy of the scale. Dequantization
-multiplies the level by ``levelScale << max(u − b, 0)`` and shifts right by
-``max(b − u, 0)`` with its rounding constant, where ``u = qP / 6 + 4`` and
-``b`` is the dequantization ``bdShift``. This equals the specification's
-form, because the rounding constant cannot change the result when
-``u ≥ b``.
+multiplies the level by the 7-bit ``levelScale`` only. The product, with a
+rounding constant ``r``, is shifted left by ``u − b + 3`` and then right by
+3, where ``u = qP / 6 + 4`` and ``b`` is the dequantization ``bdShift``.
+The left shift is never negative, because ``u − b`` is at least −3, and at
+most 10. When ``u < b`` the constant ``r`` is 2^(b−u−1), which the left
+shift turns into exactly 4, and the result equals the specification's
+rounded right shift by ``b − u``. When ``u ≥ b`` the constant is 0 and the
+three low bits of the shifted product are 0, so the result is exact.
 
-The whole fast path, including its queue, the rate estimate and the job
-tags of its ten stages, measures 210,426 generic cells and 8,179 flops in the
-10-bit variant (``make size-dy_rdo_fast``). Synthesized alone at 575 MHz
+Before the port registers were added, the whole fast path, including its
+queue, the rate estimate and the job tags of its ten stages, measured
+210,426 generic cells and 8,179 flops in the 10-bit variant
+(``make size-dy_rdo_fast``). Synthesized alone at 575 MHz
 (``make synth-dy_rdo_fast``, slow corner, 30 % of the cycle on every port),
-it takes 181,023 cells (22,721 µm²) and does not meet timing. The worst
+it took 181,023 cells (22,721 µm²) and did not meet timing. The worst
 setup slack of each path group is given in the following table.
 
 ====================================================  ==============

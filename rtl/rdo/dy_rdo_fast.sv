@@ -38,6 +38,7 @@ module dy_rdo_fast
 );
 
   localparam int unsigned Stages = FastRspDelay;
+  localparam int unsigned JobStages = FastRspDelay - 1;
   localparam int unsigned Log2Size = 2;
   localparam int unsigned SampleBits = BitDepth + 1;
   localparam int unsigned PartialWidth = SampleBits + 10;
@@ -48,11 +49,14 @@ module dy_rdo_fast
   localparam int unsigned DequantShift = BitDepth + Log2Size - 5;
   localparam int unsigned QuantScaleWidth = 15;
   localparam int unsigned QbitsWidth = 5;
-  localparam int unsigned DequantScaleWidth = 14;
-  localparam int unsigned DequantShiftWidth = 2;
+  localparam int unsigned LevelScaleWidth = 7;
+  localparam int unsigned UpShiftWidth = 4;
+  localparam int unsigned MaxUpShift = 10;
+  localparam int unsigned DequantRoundWidth = 3;
   localparam int unsigned QuantRound = 171;
   localparam int unsigned ScaledWidth = 31;
-  localparam int unsigned ProductWidth = CoefWidth + DequantScaleWidth + 1;
+  localparam int unsigned ProductWidth = CoefWidth + LevelScaleWidth;
+  localparam int unsigned ShiftedWidth = ProductWidth + MaxUpShift;
   localparam int unsigned SquareWidth = 2 * BitDepth;
   localparam int unsigned MaxSample = (1 << BitDepth) - 1;
 
@@ -65,8 +69,9 @@ module dy_rdo_fast
     logic [QuantScaleWidth-1:0]   quant_scale;
     logic [QbitsWidth-1:0]        qbits;
     logic [ScaledWidth-1:0]       offset;
-    logic [DequantScaleWidth-1:0] dequant_scale;
-    logic [DequantShiftWidth-1:0] dequant_shift;
+    logic [LevelScaleWidth-1:0]   level_scale;
+    logic [UpShiftWidth-1:0]      up_shift;
+    logic [DequantRoundWidth-1:0] dequant_round;
   } stage_t;
 
   // ===========================================================================
@@ -102,7 +107,10 @@ module dy_rdo_fast
   assign issue_job_o = head;
 
   // Quantizer constants of a 4x4 TU. The dequantizer's up shift qP / 6 + 4
-  // and its bdShift are folded into one scale and one right shift.
+  // less its bdShift is taken three higher, so that it never goes negative,
+  // and the three come off after the shift. A shift that would have been to
+  // the right carries its rounding constant, which the up shift then scales
+  // to exactly 4.
   always_comb begin
     int qp_div;
     int qp_mod;
@@ -111,15 +119,15 @@ module dy_rdo_fast
     qp_div = int'(QpDiv6[head.req.qp_prime]);
     qp_mod = int'(QpMod6[head.req.qp_prime]);
     qbits = 29 - int'(BitDepth) - int'(Log2Size) + qp_div;
-    up_shift = qp_div + 4 - int'(DequantShift);
+    up_shift = qp_div + 7 - int'(DequantShift);
     issue_stage.job = head;
     issue_stage.upper = (head.req.plane == PlaneY) && head.req.pred_slot[0];
     issue_stage.quant_scale = QuantScale[qp_mod];
     issue_stage.qbits = QbitsWidth'(qbits);
     issue_stage.offset = ScaledWidth'(QuantRound) << (qbits - 9);
-    issue_stage.dequant_scale = DequantScaleWidth'(LevelScale[qp_mod]) << ((up_shift > 0) ?
-                                                                          up_shift : 0);
-    issue_stage.dequant_shift = DequantShiftWidth'((up_shift < 0) ? -up_shift : 0);
+    issue_stage.level_scale = LevelScale[qp_mod];
+    issue_stage.up_shift = UpShiftWidth'(up_shift);
+    issue_stage.dequant_round = (up_shift < 3) ? DequantRoundWidth'(4 >> up_shift) : '0;
   end
 
   // ===========================================================================
@@ -127,7 +135,7 @@ module dy_rdo_fast
   // ===========================================================================
 
   logic   [Stages:1] valid_q;
-  stage_t            stage_q [1:Stages];
+  stage_t            stage_q [1:JobStages];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -140,24 +148,27 @@ module dy_rdo_fast
   // Job fields travel with the valid bit but need no reset
   always_ff @(posedge clk_i) begin
     stage_q[1] <= issue_stage;
-    for (int stage = 2; stage <= Stages; stage++) begin
+    for (int stage = 2; stage <= JobStages; stage++) begin
       stage_q[stage] <= stage_q[stage-1];
     end
   end
 
   // ===========================================================================
-  // Stage 1: prediction and its row products
+  // Stages 1 and 2: port registers and the prediction row products
   // ===========================================================================
 
   samples_t                                 pred;
+  samples_t                                 orig;
   logic     [BlkSize-1:0][  SampleBits-1:0] pred_wide;
   logic     [BlkSize-1:0][PartialWidth-1:0] pred_partial_q;
-  samples_t                                 pred_q         [2:8];
+  samples_t                                 pred_q         [2:10];
+  samples_t                                 orig_q         [3:10];
 
   always_comb begin
     for (int idx = 0; idx < BlkSize; idx++) begin
       pred[idx] = pred_rdata_i[((stage_q[1].upper?LaneSamples : 0)+idx)*BitDepth+:BitDepth];
-      pred_wide[idx] = {1'b0, pred[idx]};
+      orig[idx] = orig_rsp_i.samples[idx][BitDepth-1:0];
+      pred_wide[idx] = {1'b0, pred_q[2][idx]};
     end
   end
 
@@ -175,28 +186,25 @@ module dy_rdo_fast
       .Clip    (1'b0)
   ) u_pred_row (
       .clk_i(clk_i),
-      .dst_i(stage_q[1].job.dst),
+      .dst_i(stage_q[2].job.dst),
       .x_i  (pred_wide),
       .add_i('0),
       .y_o  (pred_partial_q)
   );
 
   // ===========================================================================
-  // Stage 2: original and forward row transform
+  // Stage 3: forward row transform
   // ===========================================================================
 
-  samples_t                               orig;
-  logic     [BlkSize-1:0][SampleBits-1:0] orig_wide;
-  logic     [BlkSize-1:0][SampleBits-1:0] resid;
-  block_t                                 row_q;
-  samples_t                               orig_q    [3:9];
-  logic     [BlkSize-1:0][SampleBits-1:0] resid_q   [3:8];
+  logic   [BlkSize-1:0][SampleBits-1:0] orig_wide;
+  logic   [BlkSize-1:0][SampleBits-1:0] resid;
+  block_t                               row_q;
+  logic   [BlkSize-1:0][SampleBits-1:0] resid_q   [4:10];
 
   always_comb begin
     for (int idx = 0; idx < BlkSize; idx++) begin
-      orig[idx]      = orig_rsp_i.samples[idx][BitDepth-1:0];
-      orig_wide[idx] = {1'b0, orig[idx]};
-      resid[idx]     = {1'b0, orig[idx]} - {1'b0, pred_q[2][idx]};
+      orig_wide[idx] = {1'b0, orig_q[3][idx]};
+      resid[idx]     = {1'b0, orig_q[3][idx]} - {1'b0, pred_q[3][idx]};
     end
   end
 
@@ -212,17 +220,23 @@ module dy_rdo_fast
       .Clip    (1'b0)
   ) u_row (
       .clk_i(clk_i),
-      .dst_i(stage_q[2].job.dst),
+      .dst_i(stage_q[3].job.dst),
       .x_i  (orig_wide),
       .add_i(pred_partial_q),
       .y_o  (row_q)
   );
 
   // ===========================================================================
-  // Stage 3: forward column transform
+  // Stage 4: forward column transform
   // ===========================================================================
 
-  block_t coef_q;
+  // The clip to 16 bits is left out because it never acts on a 4x4 block. A
+  // row of the DCT or DST has magnitudes summing to at most 256, so the row
+  // pass and then the column pass stay within 2**BitDepth * 2**15 / 2**8
+  // before their shifts, that is within 32,736. The extra output bit only
+  // feeds the assertion.
+  logic   [BlkSize-1:0][CoefWidth:0] col_q;
+  block_t                            coef;
 
   dy_rdo_fast_xform #(
       .Inverse (1'b0),
@@ -230,20 +244,26 @@ module dy_rdo_fast
       .Negate  (1'b0),
       .InWidth (CoefWidth),
       .AddWidth(1),
-      .OutWidth(CoefWidth),
+      .OutWidth(CoefWidth + 1),
       .Shift   (ColShift),
       .Round   (1 << (ColShift - 1)),
-      .Clip    (1'b1)
+      .Clip    (1'b0)
   ) u_col (
       .clk_i(clk_i),
-      .dst_i(stage_q[3].job.dst),
+      .dst_i(stage_q[4].job.dst),
       .x_i  (row_q),
       .add_i('0),
-      .y_o  (coef_q)
+      .y_o  (col_q)
   );
 
+  always_comb begin
+    for (int idx = 0; idx < BlkSize; idx++) begin
+      coef[idx] = col_q[idx][CoefWidth-1:0];
+    end
+  end
+
   // ===========================================================================
-  // Stages 4 and 5: quantization
+  // Stages 5 and 6: quantization
   // ===========================================================================
 
   logic   [BlkSize-1:0][ScaledWidth-1:0] scaled_q;
@@ -256,10 +276,10 @@ module dy_rdo_fast
     for (int idx = 0; idx < BlkSize; idx++) begin
       logic                 negative;
       logic [CoefWidth-1:0] folded;
-      negative = coef_q[idx][CoefWidth-1];
-      folded   = coef_q[idx] ^ {CoefWidth{negative}};
-      scaled_q[idx] <= ScaledWidth'(folded) * ScaledWidth'(stage_q[4].quant_scale) +
-          (negative ? ScaledWidth'(stage_q[4].quant_scale) : '0) + stage_q[4].offset;
+      negative = coef[idx][CoefWidth-1];
+      folded   = coef[idx] ^ {CoefWidth{negative}};
+      scaled_q[idx] <= ScaledWidth'(folded) * ScaledWidth'(stage_q[5].quant_scale) +
+          (negative ? ScaledWidth'(stage_q[5].quant_scale) : '0) + stage_q[5].offset;
       negative_q[idx] <= negative;
     end
   end
@@ -268,36 +288,41 @@ module dy_rdo_fast
     for (int idx = 0; idx < BlkSize; idx++) begin
       logic [ScaledWidth-1:0] quotient;
       logic [  CoefWidth-1:0] magnitude;
-      quotient  = scaled_q[idx] >> stage_q[5].qbits;
-      magnitude = (quotient > ScaledWidth'(32767)) ? CoefWidth'(32767) : CoefWidth'(quotient);
+      quotient  = scaled_q[idx] >> stage_q[6].qbits;
+      magnitude = (|quotient[ScaledWidth-1:15]) ? CoefWidth'(32767) : CoefWidth'(quotient);
       level_q[idx] <= negative_q[idx] ? -magnitude : magnitude;
     end
   end
 
   // ===========================================================================
-  // Stage 6: dequantization, scan order and rate counts
+  // Stage 7: dequantization, scan order and rate counts
   // ===========================================================================
 
   block_t dequant_q;
-  block_t scan_q    [7:9];
+  block_t scan_q    [8:10];
 
+  // The product with the level scale is short, and the up shift and the
+  // final three-bit shift replace the wide scale and the right shift
   always_ff @(posedge clk_i) begin
     for (int idx = 0; idx < BlkSize; idx++) begin
+      logic signed [ProductWidth-1:0] level;
+      logic signed [ProductWidth-1:0] scale;
       logic signed [ProductWidth-1:0] product;
-      logic signed [ProductWidth-1:0] shifted;
-      product = ProductWidth'($signed(level_q[idx])) *
-          $signed({1'b0, (ProductWidth - 1)'(stage_q[6].dequant_scale)}) +
-          ((stage_q[6].dequant_shift != '0) ?
-           ProductWidth'(1) << (stage_q[6].dequant_shift - 1'b1) : '0);
-      shifted = product >>> stage_q[6].dequant_shift;
-      if (shifted > ProductWidth'(32767)) begin
+      logic signed [ShiftedWidth-1:0] shifted;
+      logic signed [ShiftedWidth-1:0] value;
+      level   = ProductWidth'($signed(level_q[idx]));
+      scale   = ProductWidth'(stage_q[7].level_scale);
+      product = level * scale + $signed(ProductWidth'(stage_q[7].dequant_round));
+      shifted = ShiftedWidth'(product) <<< stage_q[7].up_shift;
+      value   = shifted >>> 3;
+      if (!value[ShiftedWidth-1] && (|value[ShiftedWidth-2:15])) begin
         dequant_q[idx] <= CoefWidth'(32767);
-      end else if (shifted < -ProductWidth'(32768)) begin
+      end else if (value[ShiftedWidth-1] && !(&value[ShiftedWidth-2:15])) begin
         dequant_q[idx] <= CoefWidth'(-32768);
       end else begin
-        dequant_q[idx] <= CoefWidth'(shifted);
+        dequant_q[idx] <= CoefWidth'(value);
       end
-      scan_q[7][idx] <= level_q[ScanFwd[2][stage_q[6].job.scan_idx][idx]];
+      scan_q[8][idx] <= level_q[ScanFwd[2][stage_q[7].job.scan_idx][idx]];
     end
   end
 
@@ -309,23 +334,20 @@ module dy_rdo_fast
       .clk_i        (clk_i),
       .weights_i    (weights_i),
       .level_i      (level_q),
-      .scan_idx_i   (stage_q[6].job.scan_idx),
-      .mode_bits_i  (stage_q[7].job.req.mode_bits),
-      .lambda_i     (stage_q[8].job.req.lambda),
+      .scan_idx_i   (stage_q[7].job.scan_idx),
+      .mode_bits_i  (stage_q[8].job.req.mode_bits),
+      .lambda_i     (stage_q[9].job.req.lambda),
       .bits_o       (bits),
       .cbf_o        (cbf),
       .lambda_term_o(lambda_term)
   );
 
   // ===========================================================================
-  // Stages 7 and 8: inverse transform with the prediction added
+  // Stages 8 and 9: inverse transform
   // ===========================================================================
 
-  block_t                                         inv_col_q;
-  logic   [BlkSize-1:0][InvRowShift+BitDepth+1:0] pred_scaled;
-  logic   [BlkSize-1:0][InvRowShift+BitDepth+1:0] resid_scaled;
-  block_t                                         sum_q;
-  block_t                                         diff_q;
+  block_t inv_col_q;
+  block_t inv_row_q;
 
   dy_rdo_fast_xform #(
       .Inverse (1'b1),
@@ -339,74 +361,59 @@ module dy_rdo_fast
       .Clip    (1'b1)
   ) u_inv_col (
       .clk_i(clk_i),
-      .dst_i(stage_q[7].job.dst),
+      .dst_i(stage_q[8].job.dst),
       .x_i  (dequant_q),
       .add_i('0),
       .y_o  (inv_col_q)
   );
 
-  always_comb begin
-    for (int idx = 0; idx < BlkSize; idx++) begin
-      pred_scaled[idx]  = (InvRowShift + BitDepth + 2)'({2'b00, pred_q[8][idx]}) << InvRowShift;
-      resid_scaled[idx] = (InvRowShift + BitDepth + 2)'($signed(resid_q[8][idx])) << InvRowShift;
-    end
-  end
-
-  // The sum gives the unclipped reconstruction pred + r', and the difference
-  // the error orig - (pred + r'), floored the same way
   dy_rdo_fast_xform #(
       .Inverse (1'b1),
       .Vertical(1'b0),
       .Negate  (1'b0),
       .InWidth (CoefWidth),
-      .AddWidth(InvRowShift + BitDepth + 2),
+      .AddWidth(1),
       .OutWidth(CoefWidth),
       .Shift   (InvRowShift),
       .Round   (1 << (InvRowShift - 1)),
       .Clip    (1'b0)
   ) u_inv_row (
       .clk_i(clk_i),
-      .dst_i(stage_q[8].job.dst),
+      .dst_i(stage_q[9].job.dst),
       .x_i  (inv_col_q),
-      .add_i(pred_scaled),
-      .y_o  (sum_q)
-  );
-
-  dy_rdo_fast_xform #(
-      .Inverse (1'b1),
-      .Vertical(1'b0),
-      .Negate  (1'b1),
-      .InWidth (CoefWidth),
-      .AddWidth(InvRowShift + BitDepth + 2),
-      .OutWidth(CoefWidth),
-      .Shift   (InvRowShift),
-      .Round   ((1 << (InvRowShift - 1)) - 1),
-      .Clip    (1'b0)
-  ) u_inv_diff (
-      .clk_i(clk_i),
-      .dst_i(stage_q[8].job.dst),
-      .x_i  (inv_col_q),
-      .add_i(resid_scaled),
-      .y_o  (diff_q)
+      .add_i('0),
+      .y_o  (inv_row_q)
   );
 
   // ===========================================================================
-  // Stage 9: reconstruction and squared error
+  // Stage 10: reconstruction, data beat and squared error
   // ===========================================================================
 
+  // The prediction and the residual are added after the inverse row pass,
+  // which keeps one operand out of its adder tree. The residual r' is below
+  // 2**13 in magnitude, so pred + r' and orig - pred - r' fit 16 bits.
+  block_t                                  sum;
+  block_t                                  diff;
   samples_t                                recon;
   logic     [BlkSize-1:0][SquareWidth-1:0] square_q;
+
+  always_comb begin
+    for (int idx = 0; idx < BlkSize; idx++) begin
+      sum[idx]  = CoefWidth'(pred_q[10][idx]) + inv_row_q[idx];
+      diff[idx] = CoefWidth'($signed(resid_q[10][idx])) - inv_row_q[idx];
+    end
+  end
 
   // A clipped sample has error orig or orig - max, whose square is that of
   // the inverted original, so no subtraction sits ahead of the squares
   always_comb begin
     for (int idx = 0; idx < BlkSize; idx++) begin
-      if (sum_q[idx][CoefWidth-1]) begin
+      if (sum[idx][CoefWidth-1]) begin
         recon[idx] = '0;
-      end else if (sum_q[idx] > CoefWidth'(MaxSample)) begin
+      end else if (|sum[idx][CoefWidth-2:BitDepth]) begin
         recon[idx] = BitDepth'(MaxSample);
       end else begin
-        recon[idx] = BitDepth'(sum_q[idx]);
+        recon[idx] = BitDepth'(sum[idx]);
       end
     end
   end
@@ -414,41 +421,42 @@ module dy_rdo_fast
   always_ff @(posedge clk_i) begin
     for (int idx = 0; idx < BlkSize; idx++) begin
       logic signed [SampleBits-1:0] error;
-      if (sum_q[idx][CoefWidth-1]) begin
-        error = $signed({1'b0, orig_q[9][idx]});
-      end else if (sum_q[idx] > CoefWidth'(MaxSample)) begin
-        error = $signed({1'b0, ~orig_q[9][idx]});
+      if (sum[idx][CoefWidth-1]) begin
+        error = $signed({1'b0, orig_q[10][idx]});
+      end else if (|sum[idx][CoefWidth-2:BitDepth]) begin
+        error = $signed({1'b0, ~orig_q[10][idx]});
       end else begin
-        error = $signed(diff_q[idx][SampleBits-1:0]);
+        error = $signed(diff[idx][SampleBits-1:0]);
       end
       square_q[idx] <= SquareWidth'(error * error);
     end
   end
 
   always_comb begin
-    data_valid_o    = valid_q[9];
-    data_o.tile     = stage_q[9].job.req.tile;
-    data_o.plane    = stage_q[9].job.req.plane;
-    data_o.level    = stage_q[9].job.req.level;
-    data_o.x4       = stage_q[9].job.req.x4;
-    data_o.y4       = stage_q[9].job.req.y4;
-    data_o.rdo_cand = stage_q[9].job.req.rdo_cand;
-    data_o.epoch    = stage_q[9].job.req.epoch;
+    data_valid_o    = valid_q[FastBeatDelay];
+    data_o.tile     = stage_q[FastBeatDelay].job.req.tile;
+    data_o.plane    = stage_q[FastBeatDelay].job.req.plane;
+    data_o.level    = stage_q[FastBeatDelay].job.req.level;
+    data_o.x4       = stage_q[FastBeatDelay].job.req.x4;
+    data_o.y4       = stage_q[FastBeatDelay].job.req.y4;
+    data_o.rdo_cand = stage_q[FastBeatDelay].job.req.rdo_cand;
+    data_o.epoch    = stage_q[FastBeatDelay].job.req.epoch;
     data_o.beat     = '0;
     for (int idx = 0; idx < BlkSize; idx++) begin
       data_o.recon[idx]               = '0;
       data_o.recon[idx][BitDepth-1:0] = recon[idx];
-      data_o.coef[idx]                = scan_q[9][idx];
+      data_o.coef[idx]                = scan_q[10][idx];
     end
   end
 
   // ===========================================================================
-  // Stage 10: distortion, cost and response
+  // Stage 11: distortion, cost and the response register
   // ===========================================================================
 
   // The cost has its own adder tree so that it does not wait for the SSE
-  dy_sse_t  sse;
-  dy_cost_t cost;
+  dy_sse_t     sse;
+  dy_cost_t    cost;
+  dy_rdo_rsp_t rsp_q;
 
   always_comb begin
     sse  = '0;
@@ -459,20 +467,22 @@ module dy_rdo_fast
     end
   end
 
-  always_comb begin
-    rsp_valid_o    = valid_q[10];
-    rsp_o.tile     = stage_q[10].job.req.tile;
-    rsp_o.plane    = stage_q[10].job.req.plane;
-    rsp_o.level    = stage_q[10].job.req.level;
-    rsp_o.x4       = stage_q[10].job.req.x4;
-    rsp_o.y4       = stage_q[10].job.req.y4;
-    rsp_o.rdo_cand = stage_q[10].job.req.rdo_cand;
-    rsp_o.epoch    = stage_q[10].job.req.epoch;
-    rsp_o.sse      = sse;
-    rsp_o.bits     = bits;
-    rsp_o.cost     = cost;
-    rsp_o.cbf      = cbf;
+  always_ff @(posedge clk_i) begin
+    rsp_q.tile     <= stage_q[11].job.req.tile;
+    rsp_q.plane    <= stage_q[11].job.req.plane;
+    rsp_q.level    <= stage_q[11].job.req.level;
+    rsp_q.x4       <= stage_q[11].job.req.x4;
+    rsp_q.y4       <= stage_q[11].job.req.y4;
+    rsp_q.rdo_cand <= stage_q[11].job.req.rdo_cand;
+    rsp_q.epoch    <= stage_q[11].job.req.epoch;
+    rsp_q.sse      <= sse;
+    rsp_q.bits     <= bits;
+    rsp_q.cost     <= cost;
+    rsp_q.cbf      <= cbf;
   end
+
+  assign rsp_valid_o = valid_q[FastRspDelay];
+  assign rsp_o       = rsp_q;
 
   // ===========================================================================
   // Sample delays
@@ -480,19 +490,19 @@ module dy_rdo_fast
 
   always_ff @(posedge clk_i) begin
     pred_q[2] <= pred;
-    for (int stage = 3; stage <= 8; stage++) begin
+    for (int stage = 3; stage <= 10; stage++) begin
       pred_q[stage] <= pred_q[stage-1];
     end
     orig_q[3]  <= orig;
-    resid_q[3] <= resid;
-    for (int stage = 4; stage <= 9; stage++) begin
+    resid_q[4] <= resid;
+    for (int stage = 4; stage <= 10; stage++) begin
       orig_q[stage] <= orig_q[stage-1];
     end
-    for (int stage = 4; stage <= 8; stage++) begin
+    for (int stage = 5; stage <= 10; stage++) begin
       resid_q[stage] <= resid_q[stage-1];
     end
-    scan_q[8] <= scan_q[7];
-    scan_q[9] <= scan_q[8];
+    scan_q[9]  <= scan_q[8];
+    scan_q[10] <= scan_q[9];
   end
 
   // ===========================================================================
@@ -507,10 +517,19 @@ module dy_rdo_fast
                                        req_valid_i |-> req_i.dst == (req_i.req.plane == PlaneY));
   a_fast_fifo_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) req_count <= 2'd2);
+  a_fast_up_shift :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                                       valid_q[7] |-> stage_q[7].up_shift <= UpShiftWidth'(MaxUpShift));
   a_fast_qp_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                                        issue |-> int'(head.req.qp_prime) <=
                                        51 + 6 * (int'(BitDepth) - 8));
+
+  for (genvar idx = 0; idx < BlkSize; idx++) begin : gen_coef_check
+    a_fast_coef_range :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                                         valid_q[5] |-> col_q[idx][CoefWidth] == col_q[idx][CoefWidth-1]);
+  end
 `endif
 
 endmodule

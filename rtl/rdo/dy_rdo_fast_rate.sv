@@ -8,10 +8,7 @@ module dy_rdo_fast_rate
 (
     input logic clk_i,
 
-    // Mode weights are read by the predictor and quadtree, not here
-    /* verilator lint_off UNUSEDSIGNAL */
     input dy_weights_t weights_i,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // Stage 1: levels in raster order
     input logic         [BlkSize-1:0][CoefWidth-1:0] level_i,
@@ -87,6 +84,17 @@ module dy_rdo_fast_rate
   // Weighted sum with the mode bits
   // ===========================================================================
 
+  // Register the weights at the port so that the sum's longest path starts
+  // at a flop. They are static while the job runs, so the extra cycle is
+  // never seen. The mode weights are read by the predictor and quadtree.
+  /* verilator lint_off UNUSEDSIGNAL */
+  dy_weights_t weights_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk_i) begin
+    weights_q <= weights_i;
+  end
+
   // The bit length of the largest scan position equals the largest bit length,
   // so the last position needs no priority search
   logic                    any;
@@ -99,14 +107,14 @@ module dy_rdo_fast_rate
   always_comb begin
     sum = SumWidth'(mode_bits_i);
     if (any) begin
-      sum = sum + SumWidth'(weights_i.nonzero) * SumWidth'(nonzero_q) +
-          SumWidth'(weights_i.last) * SumWidth'(last_length_q) +
-          SumWidth'(weights_i.mag1) * SumWidth'(mag1_q) +
-          SumWidth'(weights_i.mag2) * SumWidth'(mag2_q) +
-          SumWidth'(weights_i.mag3) * SumWidth'(mag3_q) +
-          SumWidth'(weights_i.mag4) * SumWidth'(mag4_q);
+      sum = sum + SumWidth'(weights_q.nonzero) * SumWidth'(nonzero_q) +
+          SumWidth'(weights_q.last) * SumWidth'(last_length_q) +
+          SumWidth'(weights_q.mag1) * SumWidth'(mag1_q) +
+          SumWidth'(weights_q.mag2) * SumWidth'(mag2_q) +
+          SumWidth'(weights_q.mag3) * SumWidth'(mag3_q) +
+          SumWidth'(weights_q.mag4) * SumWidth'(mag4_q);
     end else begin
-      sum = sum + SumWidth'(weights_i.zero);
+      sum = sum + SumWidth'(weights_q.zero);
     end
   end
 

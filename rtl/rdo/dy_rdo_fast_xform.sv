@@ -123,7 +123,10 @@ module dy_rdo_fast_xform
 
     logic        [   Slots-1:0][AccWidth-1:0] term;
     logic signed [AccWidth-1:0]               sum;
+    // An unclipped pass keeps only the low bits of its shifted sum
+    /* verilator lint_off UNUSEDSIGNAL */
     logic signed [AccWidth-1:0]               shifted;
+    /* verilator lint_on UNUSEDSIGNAL */
 
     for (genvar slot = 0; slot < Slots; slot++) begin : gen_slot
       localparam int DctCode = term_code(0, Point, slot);
@@ -161,12 +164,25 @@ module dy_rdo_fast_xform
 
     assign shifted = sum >>> Shift;
 
-    always_ff @(posedge clk_i) begin
-      if (Clip && shifted > AccWidth'(32767)) begin
-        y_o[out] <= OutWidth'(32767);
-      end else if (Clip && shifted < -AccWidth'(32768)) begin
-        y_o[out] <= OutWidth'(-32768);
-      end else begin
+    // Clip by the bits above bit 15, so that no comparator follows the sum
+    if (Clip) begin : gen_clip
+      logic above;
+      logic below;
+
+      assign above = !shifted[AccWidth-1] && (|shifted[AccWidth-2:15]);
+      assign below = shifted[AccWidth-1] && !(&shifted[AccWidth-2:15]);
+
+      always_ff @(posedge clk_i) begin
+        if (above) begin
+          y_o[out] <= OutWidth'(32767);
+        end else if (below) begin
+          y_o[out] <= OutWidth'(-32768);
+        end else begin
+          y_o[out] <= shifted[OutWidth-1:0];
+        end
+      end
+    end else begin : gen_plain
+      always_ff @(posedge clk_i) begin
         y_o[out] <= shifted[OutWidth-1:0];
       end
     end

@@ -58,7 +58,8 @@ module dy_rdo_lane
   localparam int unsigned SideWordWidth = 2 * LaneSamples * BitDepth;
   localparam int unsigned PredWordWidth = PredSamples * BitDepth;
   localparam int unsigned BlockWidth = BlkSize * CoefWidth;
-  localparam int unsigned PlanDepth = FastRspDelay + 1;
+  localparam int unsigned BeatPlanDepth = FastBeatDelay + 1;
+  localparam int unsigned RspPlanDepth = FastRspDelay + 1;
 
   // ===========================================================================
   // Prediction buffer map
@@ -159,31 +160,31 @@ module dy_rdo_lane
   // ===========================================================================
 
   // Small-lane 4x4 TUs take the fast path, every other TU the buffered stages
-  logic                             to_fast;
-  logic                             slow_req_ready;
-  logic                             fast_req_ready;
-  logic                             fast_pending;
-  logic                             fast_issue;
+  logic                                 to_fast;
+  logic                                 slow_req_ready;
+  logic                                 fast_req_ready;
+  logic                                 fast_pending;
+  logic                                 fast_issue;
   // Only the tags and prediction slot of the issued job are read here
   /* verilator lint_off UNUSEDSIGNAL */
-  dy_rdo_job_t                      fast_job;
+  dy_rdo_job_t                          fast_job;
   /* verilator lint_on UNUSEDSIGNAL */
-  pred_addr_t                       fast_base;
-  logic                             fast_base_hit;
-  logic                             load_orig_valid;
-  dy_rdo_orig_req_t                 load_orig_req;
-  logic                             slow_data_valid;
-  dy_rdo_data_t                     slow_data;
-  logic                             slow_rsp_valid;
-  dy_rdo_rsp_t                      slow_rsp;
-  logic                             fast_data_valid;
-  dy_rdo_data_t                     fast_data;
-  logic                             fast_rsp_valid;
-  dy_rdo_rsp_t                      fast_rsp;
+  pred_addr_t                           fast_base;
+  logic                                 fast_base_hit;
+  logic                                 load_orig_valid;
+  dy_rdo_orig_req_t                     load_orig_req;
+  logic                                 slow_data_valid;
+  dy_rdo_data_t                         slow_data;
+  logic                                 slow_rsp_valid;
+  dy_rdo_rsp_t                          slow_rsp;
+  logic                                 fast_data_valid;
+  dy_rdo_data_t                         fast_data;
+  logic                                 fast_rsp_valid;
+  dy_rdo_rsp_t                          fast_rsp;
   // The large lane has no fast path to read the schedule
   /* verilator lint_off UNUSEDSIGNAL */
-  logic             [PlanDepth-1:0] beat_plan;
-  logic             [PlanDepth-1:0] rsp_plan;
+  logic             [BeatPlanDepth-1:0] beat_plan;
+  logic             [ RspPlanDepth-1:0] rsp_plan;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign to_fast     = !LargeLane && req_i.log2n == 4'd2;
@@ -579,12 +580,13 @@ module dy_rdo_lane
   localparam int unsigned OutEntries = LargeLane ? 8 : 16;
 
   dy_rdo_out #(
-      .Cfg       (Cfg),
-      .MaxLog2n  (MaxLog2n),
-      .SideDepth (SideDepth),
-      .T2Slots   (T2Slots),
-      .NumEntries(OutEntries),
-      .PlanDepth (PlanDepth)
+      .Cfg          (Cfg),
+      .MaxLog2n     (MaxLog2n),
+      .SideDepth    (SideDepth),
+      .T2Slots      (T2Slots),
+      .NumEntries   (OutEntries),
+      .BeatPlanDepth(BeatPlanDepth),
+      .RspPlanDepth (RspPlanDepth)
   ) u_out (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),

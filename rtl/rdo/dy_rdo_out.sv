@@ -11,7 +11,8 @@ module dy_rdo_out
     parameter  int unsigned SideDepth     = 64,
     parameter  int unsigned T2Slots       = 2,
     parameter  int unsigned NumEntries    = 8,
-    parameter  int unsigned PlanDepth     = 1,
+    parameter  int unsigned BeatPlanDepth = 1,
+    parameter  int unsigned RspPlanDepth  = 1,
     localparam int unsigned BitDepth      = Cfg.BitDepth,
     localparam int unsigned MaxN          = 1 << MaxLog2n,
     localparam int unsigned MaxBlocks     = MaxN / 4,
@@ -52,8 +53,8 @@ module dy_rdo_out
     output dy_rdo_rsp_t rsp_o,
 
     // Beats and responses already scheduled, bit j for j cycles from now
-    output logic [PlanDepth-1:0] beat_plan_o,
-    output logic [PlanDepth-1:0] rsp_plan_o
+    output logic [BeatPlanDepth-1:0] beat_plan_o,
+    output logic [ RspPlanDepth-1:0] rsp_plan_o
 );
 
   localparam int unsigned IndexWidth = (MaxBlocks > 1) ? $clog2(MaxBlocks) : 1;
@@ -521,14 +522,21 @@ module dy_rdo_out
   // ===========================================================================
 
   // A TU starting now issues its first slot next cycle, so the slot stages
-  // hold every beat and response of the next PushDelay cycles
-  for (genvar ahead = 0; ahead < PlanDepth; ahead++) begin : gen_plan
+  // hold every beat of the next PushDelay cycles and every response of the
+  // next PushDelay + 4
+  for (genvar ahead = 0; ahead < BeatPlanDepth; ahead++) begin : gen_beat_plan
     assign beat_plan_o[ahead] = slot_q[PushDelay-1-ahead].valid;
-    assign rsp_plan_o[ahead]  = slot_q[PushDelay+3-ahead].valid && slot_q[PushDelay+3-ahead].last;
   end
 
-  if (PlanDepth > PushDelay) begin : gen_plan_check
-    $error("dy_rdo_out: the port schedule reaches %0d cycles ahead", PushDelay);
+  for (genvar ahead = 0; ahead < RspPlanDepth; ahead++) begin : gen_rsp_plan
+    assign rsp_plan_o[ahead] = slot_q[PushDelay+3-ahead].valid && slot_q[PushDelay+3-ahead].last;
+  end
+
+  if (BeatPlanDepth > PushDelay) begin : gen_beat_plan_check
+    $error("dy_rdo_out: the beat schedule reaches %0d cycles ahead", PushDelay);
+  end
+  if (RspPlanDepth > PushDelay + 4) begin : gen_rsp_plan_check
+    $error("dy_rdo_out: the response schedule reaches %0d cycles ahead", PushDelay + 4);
   end
 
 `ifndef SYNTHESIS

@@ -260,7 +260,7 @@ package dy_rdo_pkg;
   localparam int unsigned DequantLatency = 4;
 
   // Issue of a 4x4 TU to its data beat and response at the lane ports
-  localparam int unsigned FastBeatDelay = 9;
-  localparam int unsigned FastRspDelay = 10;
+  localparam int unsigned FastBeatDelay = 10;
+  localparam int unsigned FastRspDelay = 12;
 
 endpackage
