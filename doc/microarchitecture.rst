@@ -367,18 +367,20 @@ chroma one CU at a time and every chroma TU of a CU has the same size.
 A 4×4 TU is a single beat, so the fast path (``dy_rdo_fast``) carries the
 whole block through every step at once, one step per pipeline register,
 with no buffer and no stall. It takes one job per cycle from its own
-two-entry queue. Each step is listed in the following table, counted in
-cycles after the job issues. Every input port (prediction, original and
-weights) ends in a register before any arithmetic, and the response leaves
-from a register. The column "Added" marks the registers that these port
-registers add to the path, and the work they moved.
+two-entry queue. Every input port (prediction, original and weights) ends
+in a register before any arithmetic, and the response leaves from a
+register. Each step is listed in the following table, counted in cycles
+after the job issues, and a mark in the last column shows a port register.
+The original's register and the response register each add one cycle. The
+prediction's register adds none, because the prediction's share of the row
+transform still completes before the original arrives.
 
-=====  ======================================================  =====
-Cycle  Work                                                    Added
-=====  ======================================================  =====
+=====  ======================================================  ==========
+Cycle  Work                                                    Port stage
+=====  ======================================================  ==========
 0      RDO store request, prediction buffer read
-1      prediction half into the port register                  yes
-2      original into the port register, prediction share of    yes
+1      prediction half into its port register                  yes
+2      original into its port register, prediction share of    yes
        the forward row transform
 3      forward row transform (DST for luma, DCT for chroma),
        residual
@@ -389,13 +391,16 @@ Cycle  Work                                                    Added
 7      dequantization and clip, scan order, level counts for
        the rate
 8      inverse column transform and clip, weighted rate sum
-       with mode bits from the weights register
-9      inverse row transform plus prediction, and the
-       matching error, λ partial products
-10     recon clip and the data beat, squared errors, λ term
+       with mode bits
+9      inverse row transform, λ partial products
+10     prediction and residual added, recon clip and the data
+       beat, squared errors, λ term
 11     SSE and J into the response register                    yes
 12     response
-=====  ======================================================  =====
+=====  ======================================================  ==========
+
+The weights register is loaded in every cycle from the port. The weights
+are static while a job runs, so it adds no cycle to a TU.
 
 A job issues only when three conditions hold. The load of the buffered
 stages must be idle, because both share the lane's RDO store read
@@ -403,12 +408,12 @@ stages must be idle, because both share the lane's RDO store read
 buffered stages' output sequencer must have no beat scheduled 10 cycles
 ahead and no response 12 cycles ahead. Its slot stages hold every beat of
 the next 12 cycles and every response of the next 16, so the fast path
-reserves its two port cycles without a separate credit counter. A waiting 4×4 holds back the
-next load of the buffered stages, so a stream of 8×8 TUs delays it by at
-most the TUs already loaded. The buffered stages never wait for the fast
-path, and the assertions ``a_fast_read_alone``, ``a_fast_beat_alone`` and
-``a_fast_rsp_alone`` check that the shared read and the result ports carry
-one user per cycle.
+reserves its two port cycles without a separate credit counter. A waiting
+4×4 holds back the next load of the buffered stages, so a stream of 8×8 TUs
+delays it by at most the TUs already loaded. The buffered stages never wait
+for the fast path, and the assertions ``a_fast_read_alone``,
+``a_fast_beat_alone`` and ``a_fast_rsp_alone`` check that the shared read
+and the result ports carry one user per cycle.
 
 A 4×4 result can therefore overtake 8×8 TUs of the same lane, but only at
 TU boundaries. The beats of one 8×8 TU stay consecutive, and every TU's
@@ -419,13 +424,13 @@ TUs. It does need a TU's beats before its response, because it commits the
 held edge samples after the decision.
 
 The request queue adds one cycle ahead of the issue, and the result
-registers of ``dy_rdo`` one cycle after the lane, so a lone 4×4 takes 12
-cycles from the request to the data beat and 14 cycles to the response.
-The port registers added two cycles to the response and one to the data
-beat. The RDO unit test ``dr10`` (``make test-unit-rdo-8b`` and
-``make test-unit-rdo-10b``) measures both in both variants. The unit test ``quad_burst`` requests 40 4×4 TUs of all four tiles
-and all three planes on consecutive cycles, in eight rounds, and receives
-their 40 beats in 40 consecutive cycles.
+registers of ``dy_rdo`` one cycle after the lane. A lone 4×4 therefore takes
+12 cycles from the request to the data beat and 14 cycles to the response,
+one and two cycles more than before the port registers. The RDO unit test
+``dr10`` (``make test-unit-rdo-8b`` and ``make test-unit-rdo-10b``)
+measures both in both variants. The unit test ``quad_burst`` requests 40
+4×4 TUs of all four tiles and all three planes on consecutive cycles, in
+eight rounds, and receives their 40 beats in 40 consecutive cycles.
 
 5 Storage
 =========
