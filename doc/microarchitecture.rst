@@ -410,38 +410,53 @@ chroma one CU at a time and every chroma TU of a CU has the same size.
 A 4×4 TU is a single beat, so the fast path (``dy_rdo_fast``) carries the
 whole block through every step at once, one step per pipeline register,
 with no buffer and no stall. It takes one job per cycle from its own
-two-entry queue. Each step is listed in the following table, counted in
-cycles after the job issues.
+two-entry queue. Every input port (prediction, original and weights) ends
+in a register before any arithmetic, and the response leaves from a
+register. Each step is listed in the following table, counted in cycles
+after the job issues, and a mark in the last column shows a port register.
+The original's register and the response register each add one cycle. The
+prediction's register adds none, because the prediction's share of the row
+transform still completes before the original arrives.
 
-=====  =====================================================================
-Cycle  Work
-=====  =====================================================================
+=====  ======================================================  ==========
+Cycle  Work                                                    Port stage
+=====  ======================================================  ==========
 0      RDO store request, prediction buffer read
-1      prediction half, prediction share of the forward row transform
-2      original, forward row transform (DST for luma, DCT for chroma)
-3      forward column transform and 16-bit clip
-4      magnitude times the quantizer scale, plus the rounding offset
-5      shift by ``qbits``, level and sign
-6      dequantization and clip, level counts for the rate
-7      inverse column transform and clip, weighted rate sum with mode bits
-8      inverse row transform plus prediction, and the matching error,
-       λ partial products
-9      recon clip and the data beat, squared errors, λ term
-10     SSE and J, response
-=====  =====================================================================
+1      prediction half into its port register                  yes
+2      original into its port register, prediction share of    yes
+       the forward row transform
+3      forward row transform (DST for luma, DCT for chroma),
+       residual
+4      forward column transform
+5      magnitude times the quantizer scale, plus the rounding
+       offset
+6      shift by ``qbits``, level and sign
+7      dequantization and clip, scan order, level counts for
+       the rate
+8      inverse column transform and clip, weighted rate sum
+       with mode bits
+9      inverse row transform, λ partial products
+10     prediction and residual added, recon clip and the data
+       beat, squared errors, λ term
+11     SSE and J into the response register                    yes
+12     response
+=====  ======================================================  ==========
+
+The weights register is loaded in every cycle from the port. The weights
+are static while a job runs, so it adds no cycle to a TU.
 
 A job issues only when three conditions hold. The load of the buffered
 stages must be idle, because both share the lane's RDO store read
 (``orig_req``, fixed latency 2) and the prediction buffer read. The
-buffered stages' output sequencer must have no beat scheduled 9 cycles
-ahead and no response 10 cycles ahead. It knows every result of the next
-12 cycles from its slot stages, so the fast path reserves its two port
-cycles without a separate credit counter. A waiting 4×4 holds back the
-next load of the buffered stages, so a stream of 8×8 TUs delays it by at
-most the TUs already loaded. The buffered stages never wait for the fast
-path, and the assertions ``a_fast_read_alone``, ``a_fast_beat_alone`` and
-``a_fast_rsp_alone`` check that the shared read and the result ports carry
-one user per cycle.
+buffered stages' output sequencer must have no beat scheduled 10 cycles
+ahead and no response 12 cycles ahead. Its slot stages hold every beat of
+the next 12 cycles and every response of the next 16, so the fast path
+reserves its two port cycles without a separate credit counter. A waiting
+4×4 holds back the next load of the buffered stages, so a stream of 8×8 TUs
+delays it by at most the TUs already loaded. The buffered stages never wait
+for the fast path, and the assertions ``a_fast_read_alone``,
+``a_fast_beat_alone`` and ``a_fast_rsp_alone`` check that the shared read
+and the result ports carry one user per cycle.
 
 A 4×4 result can therefore overtake 8×8 TUs of the same lane, but only at
 TU boundaries. The beats of one 8×8 TU stay consecutive, and every TU's
@@ -451,12 +466,14 @@ epoch), and matches each response by its tags, so it needs no order between
 TUs. It does need a TU's beats before its response, because it commits the
 held edge samples after the decision.
 
-The lone 4×4 latency, measured by the RDO unit test ``dr10``
-(``make test-unit-rdo-8b`` and ``make test-unit-rdo-10b``), is 11 cycles
-from the request to the data beat and 12 cycles to the response, in both
-variants. The unit test ``quad_burst`` requests 40 4×4 TUs of all four tiles
-and all three planes on consecutive cycles, in eight rounds, and receives
-their 40 beats in 40 consecutive cycles.
+The request queue adds one cycle ahead of the issue, and the result
+registers of ``dy_rdo`` one cycle after the lane. A lone 4×4 therefore takes
+12 cycles from the request to the data beat and 14 cycles to the response,
+one and two cycles more than before the port registers. The RDO unit test
+``dr10`` (``make test-unit-rdo-8b`` and ``make test-unit-rdo-10b``)
+measures both in both variants. The unit test ``quad_burst`` requests 40
+4×4 TUs of all four tiles and all three planes on consecutive cycles, in
+eight rounds, and receives their 40 beats in 40 consecutive cycles.
 
 5 Storage
 =========
@@ -637,26 +654,25 @@ A size below the largest one passes through the larger stages. The forward
 butterfly adds zero in place of the mirrored sample, and the inverse feeds
 zeros to the odd parts above the size. A 16-point transform therefore runs in
 the even part of the 32-point engine, and every size leaves its results on
-fixed engine outputs. The 4-point DST (``dy_rdo_dst``) is a separate
-shift-and-add block of the small lane whose results replace the 4-point DCT
-outputs when the job is a luma 4×4.
+fixed engine outputs. Every 4×4 TU takes the fast path of section 4.1, so
+neither lane builds 4-point outputs or a DST. The small lane's instances
+handle the 8-point size only, and their engines see a constant size.
 
 The lanes differ as shown in the following table.
 
-=====  ==========  ==========  ===  =================  ========================
-Lane   MaxLog2n    Sizes       DST  Vectors per cycle  Engines per instance
-=====  ==========  ==========  ===  =================  ========================
-Small  3           4, 8        yes  4                  four 8-point, four DST
-Large  5           8, 16, 32   no   2                  two 32-point
-=====  ==========  ==========  ===  =================  ========================
+=====  ==========  ==========  =================  ========================
+Lane   MaxLog2n    Sizes       Vectors per cycle  Engines per instance
+=====  ==========  ==========  =================  ========================
+Small  3           8           4                  four 8-point
+Large  5           8, 16, 32   2                  two 32-point
+=====  ==========  ==========  =================  ========================
 
 The large lane's engines take vectors 0 and 1 from ``strip_i`` in the load
 cycle and vectors 2 and 3 from the strip register one cycle later. A strip
 occupies them for two cycles, so the large lane does not accept a 4-point
-transform, and the assertion ``a_size_in_range`` checks this. The dispatcher
-sends every 4×4 TU to the small lane, where the fast path takes it, so the
-small lane's instances now receive 8-point strips only. Their 4-point
-outputs and DST blocks are still built and carry no job.
+transform. The dispatcher sends every 4×4 TU to the small lane, where the
+fast path takes it, so neither lane's instances receive a 4-point strip.
+The assertion ``a_size_in_range`` checks both.
 
 8.2 Constant multiplication
 ---------------------------
@@ -708,24 +724,29 @@ each parameter set that the lanes instantiate. Each figure comes from Yosys
    yosys -p "read_slang -D SYNTHESIS --top dy_rdo_xform -GMaxLog2n=<L>
              -GInverse=<I> -GRasterOut=<R> -GOutWidth=<W>
              rtl/pkg/dy_pkg.sv rtl/rdo/dy_rdo_pkg.sv rtl/rdo/dy_rdo_dct_*.sv
-             rtl/rdo/dy_rdo_dst.sv rtl/rdo/dy_rdo_xform.sv;
+             rtl/rdo/dy_rdo_xform.sv;
              synth -flatten -noabc -top dy_rdo_xform; stat"
 
-The matrix-product column is the same command on the previous
+The matrix-product column is the same command on the earlier
 ``dy_rdo_xform``, which multiplied every operand by a selected coefficient
-(16 slots times N general multipliers).
+(16 slots times N general multipliers). The butterfly column is the same
+command on the butterfly engines while the small lane still built its
+4-point outputs and DST blocks, and the last column on the current small-lane
+sets, which build neither. The large-lane sets lost only the unused DST bit
+of their control stages and were not run again.
 
-==========================  =====  =========  ==============  ==============
-Parameter set               Uses   Instances  Matrix product  Butterflies
-==========================  =====  =========  ==============  ==============
+==========================  =====  =========  ==============  ===========  ========
+Parameter set               Uses   Instances  Matrix product  Butterflies  Current
+==========================  =====  =========  ==============  ===========  ========
 L = 5, forward              large  2          544,380         297,688
 L = 5, inverse              large  1          515,094         289,637
 L = 5, inverse, raster      large  1          565,221         289,701
-L = 3, forward              small  2          131,497         72,810
-L = 3, inverse              small  1          130,214         72,762
-L = 3, inverse, raster      small  1          149,268         73,140
+L = 3, forward              small  2          131,497         72,810       49,246
+L = 3, inverse              small  1          130,214         72,762       49,948
+L = 3, inverse, raster      small  1          149,268         73,140       50,012
 All eight instances                           2,711,551       1,466,236
-==========================  =====  =========  ==============  ==============
+Small lane (four)                             542,476         291,522      198,452
+==========================  =====  =========  ==============  ===========  ========
 
 The raster sets use ``OutWidth`` 18 and the others 16. The matrix product
 held 16 × N general multipliers per instance, 2,560 in all, and the synthesis
@@ -739,7 +760,8 @@ which computes all 16 outputs of a 4×4 block in one cycle. Every output is a
 single adder tree over the shifted inputs, one term for each nonzero
 canonical signed digit of its matrix entries, plus an optional added term
 and the rounding constant. The shift and the clip follow the tree, and the
-result is registered. Term k of the DCT and term k of the DST share one
+result is registered. The clip tests the bits above bit 15 of the shifted
+sum, so no comparator follows the carry-propagate adder. Term k of the DCT and term k of the DST share one
 tree input, which the job's DST bit selects. A negative term enters
 inverted, and the ones that complete its negation are added with the
 rounding constant. A butterfly would put a carry-propagate adder ahead of
@@ -747,41 +769,48 @@ the constant products, which leaves no room for the tree in the same cycle,
 so the fast path uses the direct form. The passes are listed in the
 following table.
 
-===============  ==============  ===================  ==========================  ==============  ====
-Pass             Instance        Input                Added term                  Shift           Clip
-===============  ==============  ===================  ==========================  ==============  ====
-prediction row   ``u_pred_row``  prediction           none, matrix negated        0               no
-forward row      ``u_row``       original             prediction row result       BitDepth − 7    no
-forward column   ``u_col``       row results          none                        8               yes
-inverse column   ``u_inv_col``   dequantized levels   none                        7               yes
-inverse row      ``u_inv_row``   column results       prediction × 2^(20−BD)      20 − BitDepth   no
-error row        ``u_inv_diff``  column results,      residual × 2^(20−BD)        20 − BitDepth   no
-                                 matrix negated
-===============  ==============  ===================  ==========================  ==============  ====
+===============  ==============  ===================  ======================  ==============  ====
+Pass             Instance        Input                Added term              Shift           Clip
+===============  ==============  ===================  ======================  ==============  ====
+prediction row   ``u_pred_row``  prediction           none, matrix negated    0               no
+forward row      ``u_row``       original             prediction row result   BitDepth − 7    no
+forward column   ``u_col``       row results          none                    8               no
+inverse column   ``u_inv_col``   dequantized levels   none                    7               yes
+inverse row      ``u_inv_row``   column results       none                    20 − BitDepth   no
+===============  ==============  ===================  ======================  ==============  ====
 
 The forward row pass equals the transform of ``orig − pred``, because the
-prediction's share is subtracted before the rounding. The inverse row pass
-gives ``pred + r′`` directly, because adding a multiple of the divisor
-commutes with the floored shift. The error pass gives ``orig − pred − r′``
-with the rounding constant 2^(s−1) − 1, because the floor of a negated
-quotient is the negated ceiling. The recon step then only clips. A sample
-clipped to 0 has the error ``orig``, and one clipped to the maximum has the
-error ``orig − max``, whose square equals that of the bitwise inverse of
-``orig``. The squares therefore follow a select with no subtraction.
+prediction's share is subtracted before the rounding. The forward column
+pass needs no clip. Every row of the 4-point DCT and DST has magnitudes that
+sum to at most 256, so the residual of at most 2^BitDepth − 1 leaves the row
+pass below 2^15 after its shift of BitDepth − 7, and the column pass keeps
+that bound after its shift of 8. Its largest output is 32,736, and the
+assertion ``a_fast_coef_range`` checks that every output fits 16 bits.
+
+The inverse row pass gives the residual ``r′``, and the recon stage forms
+``pred + r′`` and the error ``orig − pred − r′`` with two short adders.
+The recon step then only clips. A sample clipped to 0 has the error
+``orig``, and one clipped to the maximum has the error ``orig − max``, whose
+square equals that of the bitwise inverse of ``orig``. The squares
+therefore follow a select with no subtraction.
 
 Quantization uses ``|C| = (C XOR s) + s`` for the sign ``s``, and the
 ``+ s`` joins the product sum as a second copy of the scale. Dequantization
-multiplies the level by ``levelScale << max(u − b, 0)`` and shifts right by
-``max(b − u, 0)`` with its rounding constant, where ``u = qP / 6 + 4`` and
-``b`` is the dequantization ``bdShift``. This equals the specification's
-form, because the rounding constant cannot change the result when
-``u ≥ b``.
+multiplies the level by the 7-bit ``levelScale`` only. The product, with a
+rounding constant ``r``, is shifted left by ``u − b + 3`` and then right by
+3, where ``u = qP / 6 + 4`` and ``b`` is the dequantization ``bdShift``.
+The left shift is never negative, because ``u − b`` is at least −3, and at
+most 10. When ``u < b`` the constant ``r`` is 2^(b−u−1), which the left
+shift turns into exactly 4, and the result equals the specification's
+rounded right shift by ``b − u``. When ``u ≥ b`` the constant is 0 and the
+three low bits of the shifted product are 0, so the result is exact.
 
-The whole fast path, including its queue, the rate estimate and the job
-tags of its ten stages, measures 210,426 generic cells and 8,179 flops in the
-10-bit variant (``make size-dy_rdo_fast``). Synthesized alone at 575 MHz
+Before the port registers were added, the whole fast path, including its
+queue, the rate estimate and the job tags of its ten stages, measured
+210,426 generic cells and 8,179 flops in the 10-bit variant
+(``make size-dy_rdo_fast``). Synthesized alone at 575 MHz
 (``make synth-dy_rdo_fast``, slow corner, 30 % of the cycle on every port),
-it takes 181,023 cells (22,721 µm²) and does not meet timing. The worst
+it took 181,023 cells (22,721 µm²) and did not meet timing. The worst
 setup slack of each path group is given in the following table.
 
 ====================================================  ==============

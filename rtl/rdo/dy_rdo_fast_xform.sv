@@ -38,10 +38,7 @@ module dy_rdo_fast_xform
     int sample;
     freq   = Inverse ? in : out;
     sample = Inverse ? out : in;
-    if (kind == 1) begin
-      return int'(DstMatrix[freq][sample]);
-    end
-    return int'(DctMatrix[8*freq][sample]);
+    return (kind == 1) ? int'(DstMatrix[freq][sample]) : int'(DctMatrix[8*freq][sample]);
   endfunction
 
   // Positions of the +1 (negative = 0) or -1 digits of the canonical form
@@ -77,21 +74,21 @@ module dy_rdo_fast_xform
   function automatic int term_code(input int kind, input int point, input int term);
     logic [Digits-1:0] mask;
     int                index;
+    int                code;
     index = 0;
+    code  = -1;
     for (int in = 0; in < 4; in++) begin
       for (int negative = 0; negative < 2; negative++) begin
         mask = digit_mask(weight(kind, point, in), negative[0]);
         for (int pos = 0; pos < Digits; pos++) begin
-          if (mask[pos]) begin
-            if (index == term) begin
-              return in * 32 + pos * 2 + negative;
-            end
-            index++;
+          if (mask[pos] && index == term) begin
+            code = in * 32 + pos * 2 + negative;
           end
+          index += int'(mask[pos]);
         end
       end
     end
-    return -1;
+    return code;
   endfunction
 
   function automatic int term_count(input int kind, input int point, input bit negative_only);
@@ -126,7 +123,10 @@ module dy_rdo_fast_xform
 
     logic        [   Slots-1:0][AccWidth-1:0] term;
     logic signed [AccWidth-1:0]               sum;
+    // An unclipped pass keeps only the low bits of its shifted sum
+    /* verilator lint_off UNUSEDSIGNAL */
     logic signed [AccWidth-1:0]               shifted;
+    /* verilator lint_on UNUSEDSIGNAL */
 
     for (genvar slot = 0; slot < Slots; slot++) begin : gen_slot
       localparam int DctCode = term_code(0, Point, slot);
@@ -164,12 +164,25 @@ module dy_rdo_fast_xform
 
     assign shifted = sum >>> Shift;
 
-    always_ff @(posedge clk_i) begin
-      if (Clip && shifted > AccWidth'(32767)) begin
-        y_o[out] <= OutWidth'(32767);
-      end else if (Clip && shifted < -AccWidth'(32768)) begin
-        y_o[out] <= OutWidth'(-32768);
-      end else begin
+    // Clip by the bits above bit 15, so that no comparator follows the sum
+    if (Clip) begin : gen_clip
+      logic above;
+      logic below;
+
+      assign above = !shifted[AccWidth-1] && (|shifted[AccWidth-2:15]);
+      assign below = shifted[AccWidth-1] && !(&shifted[AccWidth-2:15]);
+
+      always_ff @(posedge clk_i) begin
+        if (above) begin
+          y_o[out] <= OutWidth'(32767);
+        end else if (below) begin
+          y_o[out] <= OutWidth'(-32768);
+        end else begin
+          y_o[out] <= shifted[OutWidth-1:0];
+        end
+      end
+    end else begin : gen_plain
+      always_ff @(posedge clk_i) begin
         y_o[out] <= shifted[OutWidth-1:0];
       end
     end
