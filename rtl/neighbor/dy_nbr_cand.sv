@@ -1,5 +1,5 @@
 // =============================================================================
-// dy_nbr_cand.sv : candidate list of one PU size
+// dy_nbr_cand.sv : six-entry candidate list of one PU size
 // =============================================================================
 
 module dy_nbr_cand
@@ -11,39 +11,120 @@ module dy_nbr_cand
 );
 
   // ===========================================================================
-  // Planar, DC, pruner modes, MPMs, duplicates dropped, six at most
+  // Offers
   // ===========================================================================
 
-  localparam int unsigned NumOffered = 7;
+  // verilog_format: off
+  localparam int unsigned NumOffers = 18;     // after planar and DC
+  localparam int unsigned NumFree   = MaxCand - 2;
+  localparam dy_mode_t    ModeNone  = '1;
+  localparam dy_mode_t    ModeFirst = 6'd2;
+  localparam dy_mode_t    ModeLast  = 6'd34;
+  localparam dy_mode_t    ModeDiag  = 6'd18;
+  // verilog_format: on
 
-  dy_mode_t [NumOffered-1:0] offered;
-  logic     [NumOffered-1:0] offered_valid;
-  logic     [NumOffered-1:0] fresh;
+  dy_mode_t [NumOffers-1:0] offer;
+  logic     [NumOffers-1:0] fresh;
+  dy_mode_t [          1:0] pruned;
+  dy_mode_t [          1:0] pruned_wide;
+  logic     [          2:0] angular;
+  dy_mode_t [          2:0] below;
+  dy_mode_t [          2:0] above;
 
-  assign offered = {
-    mpm_i[2], mpm_i[1], mpm_i[0], prune_i.mode[1], prune_i.mode[0], ModeDc, ModePlanar
+  function automatic dy_mode_t mode_below(dy_mode_t mode);
+    mode_below = (mode == ModeFirst) ? ModeLast : mode - 6'd1;
+  endfunction
+
+  function automatic dy_mode_t mode_above(dy_mode_t mode);
+    mode_above = (mode == ModeLast) ? ModeFirst : mode + 6'd1;
+  endfunction
+
+  // An absent offer carries ModeNone, which no other offer can match
+  for (genvar p = 0; p < 2; p++) begin : g_pruned
+    assign pruned[p] = prune_i.valid[p] ? prune_i.mode[p] : ModeNone;
+    assign pruned_wide[p] = (prune_i.valid[p] && (prune_i.mode[p] == ModeFirst))
+                          ? ModeLast : ModeNone;
+  end
+
+  assign angular[0] = prune_i.valid[0] && (prune_i.mode[0] >= ModeFirst);
+  assign angular[1] = prune_i.valid[1] && (prune_i.mode[1] >= ModeFirst);
+  assign angular[2] = mpm_i[0] >= ModeFirst;
+
+  for (genvar a = 0; a < 3; a++) begin : g_adjacent
+    dy_mode_t base;
+
+    assign base     = (a < 2) ? prune_i.mode[a] : mpm_i[0];
+    assign below[a] = angular[a] ? mode_below(base) : ModeNone;
+    assign above[a] = angular[a] ? mode_above(base) : ModeNone;
+  end
+
+  // Offer order after planar and DC, index 0 first
+  assign offer = {
+    ModeLast,
+    ModeFirst,
+    ModeDiag,
+    ModeHor,
+    ModeVer,
+    above[2],
+    below[2],
+    above[1],
+    below[1],
+    above[0],
+    below[0],
+    mpm_i[2],
+    mpm_i[1],
+    mpm_i[0],
+    pruned_wide[1],
+    pruned[1],
+    pruned_wide[0],
+    pruned[0]
   };
-  assign offered_valid = {3'b111, prune_i.valid[1], prune_i.valid[0], 2'b11};
 
-  // An entry equal to any earlier offered entry is a duplicate
+  // ===========================================================================
+  // Duplicates
+  // ===========================================================================
+
   always_comb begin
-    for (int i = 0; i < NumOffered; i++) begin
-      fresh[i] = offered_valid[i];
+    for (int i = 0; i < NumOffers; i++) begin
+      fresh[i] = (offer[i] != ModeNone) && (offer[i] != ModePlanar) && (offer[i] != ModeDc);
       for (int j = 0; j < i; j++) begin
-        if (offered_valid[j] && (offered[j] == offered[i])) begin
+        if (offer[j] == offer[i]) begin
           fresh[i] = 1'b0;
         end
       end
     end
   end
 
+  // ===========================================================================
+  // Compaction into entries 2 to 5
+  // ===========================================================================
+
+  // Each fresh offer goes to the entry given by the count of fresh offers
+  // ahead of it, so the select is one level of AND-OR per entry.
+  logic [NumOffers-1:0][2:0] ahead;
+  logic [          2:0]      count;
+
   always_comb begin
-    cand_o     = '0;
-    cand_o.mpm = mpm_i;
-    for (int i = 0; i < NumOffered; i++) begin
-      if (fresh[i] && (cand_o.num < 3'(MaxCand))) begin
-        cand_o.list[cand_o.num] = offered[i];
-        cand_o.num              = cand_o.num + 3'd1;
+    count = '0;
+    for (int i = 0; i < NumOffers; i++) begin
+      ahead[i] = count;
+      if (fresh[i] && (count != 3'(NumFree))) begin
+        count = count + 3'd1;
+      end
+    end
+  end
+
+  always_comb begin
+    cand_o         = '0;
+    cand_o.num     = 3'(MaxCand);
+    cand_o.mpm     = mpm_i;
+    cand_o.list[0] = ModePlanar;
+    cand_o.list[1] = ModeDc;
+    for (int k = 0; k < NumFree; k++) begin
+      for (int i = 0; i < NumOffers; i++) begin
+        if (fresh[i] && (ahead[i] == 3'(k))) begin
+          cand_o.list[k+2] = cand_o.list[k+2] | offer[i];
+        end
       end
     end
   end

@@ -411,6 +411,26 @@ module dy_nbr_refs
   a_top_prefix  : assert property (capture_valid_q
                                    |-> (capture_avail_top_q
                                         & (capture_avail_top_q + 1'b1)) == '0);
+
+  // Every luma list holds six distinct modes
+  logic [NumLevels-1:0] list_distinct;
+
+  always_comb begin
+    list_distinct = '1;
+    for (int l = 0; l < NumLevels; l++) begin
+      for (int i = 0; i < MaxCand; i++) begin
+        for (int j = 0; j < i; j++) begin
+          if (level_cand[l].list[i] == level_cand[l].list[j]) begin
+            list_distinct[l] = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  a_list_distinct : assert property (reference_valid_q && !reference_chroma_q
+                                     |-> (&list_distinct)
+                                         && (level_cand[0].num == 3'(MaxCand)));
   // verilog_format: on
 `endif
 
