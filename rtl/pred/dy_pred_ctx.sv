@@ -51,23 +51,23 @@ module dy_pred_ctx
 
   function automatic logic signed [6:0] intra_pred_angle(dy_mode_t mode);
     case (mode)
-      6'd2, 6'd34:  return 7'sd32;
-      6'd3, 6'd33:  return 7'sd26;
-      6'd4, 6'd32:  return 7'sd21;
-      6'd5, 6'd31:  return 7'sd17;
-      6'd6, 6'd30:  return 7'sd13;
-      6'd7, 6'd29:  return 7'sd9;
-      6'd8, 6'd28:  return 7'sd5;
-      6'd9, 6'd27:  return 7'sd2;
-      6'd11, 6'd25: return -7'sd2;
-      6'd12, 6'd24: return -7'sd5;
-      6'd13, 6'd23: return -7'sd9;
-      6'd14, 6'd22: return -7'sd13;
-      6'd15, 6'd21: return -7'sd17;
-      6'd16, 6'd20: return -7'sd21;
-      6'd17, 6'd19: return -7'sd26;
-      6'd18:        return -7'sd32;
-      default:      return 7'sd0;
+      6'd2, 6'd34:  intra_pred_angle = 7'sd32;
+      6'd3, 6'd33:  intra_pred_angle = 7'sd26;
+      6'd4, 6'd32:  intra_pred_angle = 7'sd21;
+      6'd5, 6'd31:  intra_pred_angle = 7'sd17;
+      6'd6, 6'd30:  intra_pred_angle = 7'sd13;
+      6'd7, 6'd29:  intra_pred_angle = 7'sd9;
+      6'd8, 6'd28:  intra_pred_angle = 7'sd5;
+      6'd9, 6'd27:  intra_pred_angle = 7'sd2;
+      6'd11, 6'd25: intra_pred_angle = -7'sd2;
+      6'd12, 6'd24: intra_pred_angle = -7'sd5;
+      6'd13, 6'd23: intra_pred_angle = -7'sd9;
+      6'd14, 6'd22: intra_pred_angle = -7'sd13;
+      6'd15, 6'd21: intra_pred_angle = -7'sd17;
+      6'd16, 6'd20: intra_pred_angle = -7'sd21;
+      6'd17, 6'd19: intra_pred_angle = -7'sd26;
+      6'd18:        intra_pred_angle = -7'sd32;
+      default:      intra_pred_angle = 7'sd0;
     endcase
   endfunction
 
@@ -123,9 +123,9 @@ module dy_pred_ctx
   // intraHorVerDistThres of 8x8, 16x16 and 32x32
   function automatic logic [4:0] filter_threshold(dy_level_t level);
     case (level)
-      Level8:  return 5'd7;
-      Level16: return 5'd1;
-      default: return 5'd0;
+      Level8:  filter_threshold = 5'd7;
+      Level16: filter_threshold = 5'd1;
+      default: filter_threshold = 5'd0;
     endcase
   endfunction
 
@@ -140,12 +140,12 @@ module dy_pred_ctx
   function automatic dy_weight_t mode_bits(dy_mode_t mode, dy_mode_t [2:0] mpm, dy_weight_t mpm0,
                                            dy_weight_t mpm12, dy_weight_t rem);
     if (mode == mpm[0]) begin
-      return mpm0;
+      mode_bits = mpm0;
+    end else if (mode == mpm[1] || mode == mpm[2]) begin
+      mode_bits = mpm12;
+    end else begin
+      mode_bits = rem;
     end
-    if (mode == mpm[1] || mode == mpm[2]) begin
-      return mpm12;
-    end
-    return rem;
   endfunction
 
   // ===========================================================================

@@ -88,16 +88,18 @@ module dy_prune_grad
 
   function automatic logic [2:0] region_cols(logic right, logic [3:0] width8);
     if (right) begin
-      return (width8 > 4'd4) ? 3'(width8 - 4'd4) : 3'd0;
+      region_cols = (width8 > 4'd4) ? 3'(width8 - 4'd4) : 3'd0;
+    end else begin
+      region_cols = (width8 > 4'd4) ? 3'd4 : 3'(width8);
     end
-    return (width8 > 4'd4) ? 3'd4 : 3'(width8);
   endfunction
 
   function automatic logic [2:0] region_rows(logic lower, logic [3:0] height8);
     if (lower) begin
-      return (height8 > 4'd4) ? 3'(height8 - 4'd4) : 3'd0;
+      region_rows = (height8 > 4'd4) ? 3'(height8 - 4'd4) : 3'd0;
+    end else begin
+      region_rows = (height8 > 4'd4) ? 3'd4 : 3'(height8);
     end
-    return (height8 > 4'd4) ? 3'd4 : 3'(height8);
   endfunction
 
   // Next region with samples inside the picture, in z-order
@@ -503,14 +505,14 @@ module dy_prune_grad
     prod_t p;
     p = prod_t'(v);
     case (n)
-      2:       return p << 1;
-      5:       return (p << 2) + p;
-      9:       return (p << 3) + p;
-      13:      return (p << 3) + (p << 2) + p;
-      17:      return (p << 4) + p;
-      21:      return (p << 4) + (p << 2) + p;
-      26:      return (p << 4) + (p << 3) + (p << 1);
-      default: return p << 5;
+      2:       times_step = p << 1;
+      5:       times_step = (p << 2) + p;
+      9:       times_step = (p << 3) + p;
+      13:      times_step = (p << 3) + (p << 2) + p;
+      17:      times_step = (p << 4) + p;
+      21:      times_step = (p << 4) + (p << 2) + p;
+      26:      times_step = (p << 4) + (p << 3) + (p << 1);
+      default: times_step = p << 5;
     endcase
   endfunction
 
