@@ -261,26 +261,56 @@ class dy_model_lib;
     return int'(weights.rem);
   endfunction
 
-  // Planar, DC, pruner modes, then MPMs, duplicates dropped, at most six
+  // Neighbor of an angular mode, wrapping between 2 and 34
+  static function int adjacent_mode(int mode, int step);
+    int next = mode + step;
+    if (next < 2) return 34;
+    if (next > 34) return 2;
+    return next;
+  endfunction
+
+  static function void offer_mode(int mode, inout int list[ModelMaxCand], inout int num);
+    if (num == ModelMaxCand) return;
+    for (int j = 0; j < num; j++) if (list[j] == mode) return;
+    list[num] = mode;
+    num++;
+  endfunction
+
+  // Six distinct candidates: planar, DC, pruner modes, MPMs, adjacent modes, fixed fill
   static function void cand_list(int mpm[3], int pruner_mode[2], bit pruner_valid[2],
                                  output int list[ModelMaxCand], output int num);
-    int order[7];
-    bit order_valid[7];
-    bit seen;
+    int fixed[5] = '{26, 10, 18, 2, 34};
+    int source[3];
+    bit source_valid[3];
 
-    order = '{ModePlanar, ModeDc, pruner_mode[0], pruner_mode[1], mpm[0], mpm[1], mpm[2]};
-    order_valid = '{1, 1, pruner_valid[0], pruner_valid[1], 1, 1, 1};
     num = 0;
     for (int i = 0; i < ModelMaxCand; i++) list[i] = 0;
-    for (int i = 0; i < 7; i++) begin
-      if (!order_valid[i] || num == ModelMaxCand) continue;
-      seen = 0;
-      for (int j = 0; j < num; j++) if (list[j] == order[i]) seen = 1;
-      if (!seen) begin
-        list[num] = order[i];
-        num++;
-      end
+
+    // Planar and DC
+    offer_mode(ModePlanar, list, num);
+    offer_mode(ModeDc, list, num);
+
+    // Pruner modes, each 2 followed by 34
+    for (int p = 0; p < 2; p++) begin
+      if (!pruner_valid[p]) continue;
+      offer_mode(pruner_mode[p], list, num);
+      if (pruner_mode[p] == 2) offer_mode(34, list, num);
     end
+
+    // MPMs
+    for (int i = 0; i < 3; i++) offer_mode(mpm[i], list, num);
+
+    // Adjacent modes of P0, P1 and MPM 0
+    source       = '{pruner_mode[0], pruner_mode[1], mpm[0]};
+    source_valid = '{pruner_valid[0], pruner_valid[1], 1'b1};
+    for (int i = 0; i < 3; i++) begin
+      if (!source_valid[i] || source[i] < 2) continue;
+      offer_mode(adjacent_mode(source[i], -1), list, num);
+      offer_mode(adjacent_mode(source[i], 1), list, num);
+    end
+
+    // Fixed fill
+    foreach (fixed[i]) offer_mode(fixed[i], list, num);
   endfunction
 
   // Indices of the lowest costs, ties to the lower index, ordered by cost

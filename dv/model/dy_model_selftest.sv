@@ -329,14 +329,17 @@ module dy_model_selftest;
   // Modes, scans, SATD and rate
   // ===========================================================================
 
-  function automatic void check_modes();
-    int mpm[3];
+  function automatic void check_list(int mpm[3], int pruner[2], bit pruner_valid[2],
+                                     int expected[ModelMaxCand], string text);
     int list[ModelMaxCand];
     int num;
-    int none[2] = '{0, 0};
-    bit none_valid[2] = '{0, 0};
-    int pruner[2] = '{18, 1};
-    bit pruner_valid[2] = '{1, 1};
+
+    dy_model_lib::cand_list(mpm, pruner, pruner_valid, list, num);
+    check(num == ModelMaxCand && list == expected, $sformatf("%s: %p", text, list));
+  endfunction
+
+  function automatic void check_modes();
+    int mpm[3];
     bit flag;
     int index;
     int rem;
@@ -359,15 +362,21 @@ module dy_model_selftest;
     check(mpm[0] == 0 && mpm[1] == 1 && mpm[2] == 26, "MPM 0 1");
 
     dy_model_lib::derive_mpm(10, 10, mpm);
-    dy_model_lib::cand_list(mpm, none, none_valid, list, num);
-    check(
-        num == 5 && list[0] == 0 && list[1] == 1 && list[2] == 10 && list[3] == 9 && list[4] == 11,
-        "list of 10 10");
-    dy_model_lib::cand_list(mpm, pruner, pruner_valid, list, num);
-    check(num == 6 && list[2] == 18 && list[3] == 10 && list[5] == 11, "list with pruner modes");
+    check_list(mpm, '{0, 0}, '{0, 0}, '{0, 1, 10, 9, 11, 26}, "list of 10 10");
+    check_list(mpm, '{18, 1}, '{1, 1}, '{0, 1, 18, 10, 9, 11}, "list with pruner modes");
+    check_list(mpm, '{2, 7}, '{1, 1}, '{0, 1, 2, 34, 7, 10}, "34 after pruner mode 2");
     dy_model_lib::derive_mpm(1, 0, mpm);
-    dy_model_lib::cand_list(mpm, none, none_valid, list, num);
-    check(num == 3 && list[2] == 26, "list of 1 0");
+    check_list(mpm, '{0, 0}, '{0, 0}, '{0, 1, 26, 10, 18, 2}, "list of 1 0, fixed fill");
+    dy_model_lib::derive_mpm(0, 0, mpm);
+    check_list(mpm, '{2, 0}, '{1, 0}, '{0, 1, 2, 34, 26, 3}, "P0 of 2 alone");
+    check_list(mpm, '{33, 2}, '{1, 1}, '{0, 1, 33, 2, 34, 26}, "34 after pruner mode 2 as P1");
+    check_list(mpm, '{5, 0}, '{1, 0}, '{0, 1, 5, 26, 4, 6}, "adjacent modes of P0");
+    dy_model_lib::derive_mpm(34, 34, mpm);
+    check_list(mpm, '{0, 0}, '{0, 0}, '{0, 1, 34, 33, 3, 2}, "adjacent of 34 wraps to 2");
+    dy_model_lib::derive_mpm(2, 2, mpm);
+    check_list(mpm, '{0, 0}, '{0, 0}, '{0, 1, 2, 33, 3, 34}, "adjacent of 2 wraps to 34");
+    dy_model_lib::derive_mpm(10, 26, mpm);
+    check_list(mpm, '{10, 26}, '{1, 1}, '{0, 1, 10, 26, 9, 11}, "pruner modes equal to MPMs");
 
     dy_model_lib::derive_mpm(10, 10, mpm);
     dy_model_lib::mode_syntax(11, mpm, flag, index, rem);
@@ -802,6 +811,9 @@ module dy_model_selftest;
     int bit_depth = int'(cfg.BitDepth);
     dy_model_fixed_pruner pruned;
     int pruner_chosen;
+    dy_model_block pu;
+    int list[ModelMaxCand];
+    int num;
     bit split_seen;
     dy_model_picture pic;
     dy_model_job job;
@@ -902,7 +914,7 @@ module dy_model_selftest;
     m = run_and_decode("noise exhaustive", cfg, pic, job, DyModelExhaustive);
     $display("exhaustive over fast luma cost: %0.4f", real'(m.luma_cost) / real'(fast.luma_cost));
 
-    // Pruner modes through the hook, on stripes along the direction of mode 2
+    // Pruner modes through the hook, on stripes along the direction of modes 2 and 34
     for (int y = 0; y < 40; y++) begin
       for (int x = 0; x < 72; x++)
       pic.set(0, x, y, ((((x + y) / 3) % 2) * 120 + 60) << (bit_depth - 8));
@@ -913,11 +925,10 @@ module dy_model_selftest;
     for (int i = 0; i < m.ctus[0].size(); i++) begin
       for (int j = 0; j < m.ctus[0][i].cus.size(); j++) begin
         for (int k = 0; k < m.ctus[0][i].cus[j].num_pu(); k++) begin
-          if (!m.ctus[0][i].cus[j].pu[k].mpm_flag && m.ctus[0][i].cus[j].pu[k].mode > ModeDc) begin
-            check(m.ctus[0][i].cus[j].pu[k].mode == 18 || m.ctus[0][i].cus[j].pu[k].mode == 2,
-                  "only pruner modes are chosen outside the MPMs");
-            pruner_chosen++;
-          end
+          pu = m.ctus[0][i].cus[j].pu[k];
+          dy_model_lib::cand_list(pu.mpm, '{18, 2}, '{1, 1}, list, num);
+          check(pu.mode inside {list}, $sformatf("mode %0d is in the list %p", pu.mode, list));
+          if (!pu.mpm_flag && pu.mode inside {18, 2, 34}) pruner_chosen++;
         end
       end
     end

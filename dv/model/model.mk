@@ -7,6 +7,7 @@ VERILATOR   ?= verilator
 SLANG       ?= slang
 PYTHON      ?= python3
 MODEL_BUILD := $(BUILD)/model
+MODEL_JOBS  ?= 2
 MODEL_SRC   := dv/model/dy_model.vlt -f dv/model/dy_model.f dv/model/dy_model_selftest.sv
 
 .PHONY: model-lint model-selftest model-hevc
@@ -17,7 +18,7 @@ model-lint:
 
 model-selftest:
 	mkdir -p $(MODEL_BUILD)
-	$(VERILATOR) --binary -Wall -j 0 --top-module dy_model_selftest -CFLAGS -O1 \
+	$(VERILATOR) --binary -Wall -j $(MODEL_JOBS) --top-module dy_model_selftest -CFLAGS -O1 \
 	  -Mdir $(MODEL_BUILD)/obj_selftest -o selftest $(MODEL_SRC)
 	$(MODEL_BUILD)/obj_selftest/selftest +cases=dv/tests/cases
 
