@@ -89,7 +89,7 @@ module dy_pred_issue
   credit_t     credit_q;
   credit_t     credit_drained;
 
-  assign beat_info  = current_valid_q ? current_q : ctx_info_i;
+  assign beat_info = current_valid_q ? current_q : ctx_info_i;
   assign beat_index = current_valid_q ? current_index_q : '0;
 
   assign {origin_x_o, origin_y_o} = origin_of(
@@ -119,38 +119,62 @@ module dy_pred_issue
   // Original prefetch
   // ===========================================================================
 
-  // The originals of the next pass are read while the current one issues, so
-  // a pass starts only once every word it needs is requested and no MD store
-  // stall can fall inside it. Words wait in the predictor's original buffer,
-  // whose occupancy is counted here.
+  // Words are requested in beat order, first the rest of the current pass and
+  // then the pass at the head of the context FIFO. A pass starts once its
+  // first word is requested, and each later beat issues once its own word is,
+  // so a pass that follows a shorter one does not wait for all of its words.
+  // The MD store answers in time for the tap stage of a beat that issues in
+  // the cycle of its request. A beat then waits only while the MD store
+  // refuses its word.
   word_count_t head_words;
   word_count_t fetched_q;
+  word_count_t current_words_q;
+  word_count_t current_fetched_q;
   orig_count_t held_q;
+  logic        fetch_current;
   logic        md_take;
-  logic        fetched_all;
+  logic        take_current;
+  logic        take_head;
+  info_t       fetch_info;
+  word_count_t fetch_index;
+  word_count_t head_fetched;
+  word_count_t current_fetched;
+  logic        head_word_ready;
+  logic        beat_word_ready;
 
   assign head_words = ctx_info_i.rmd ? word_count_t'(ctx_info_i.last_beat) + 4'd1 : '0;
-  assign md_req_valid_o = ctx_valid_i && (fetched_q < head_words)
+  assign fetch_current = current_valid_q && (current_fetched_q < current_words_q);
+  assign fetch_info = fetch_current ? current_q : ctx_info_i;
+  assign fetch_index = fetch_current ? current_fetched_q : fetched_q;
+
+  assign md_req_valid_o = (fetch_current || (ctx_valid_i && (fetched_q < head_words)))
                        && (32'(held_q) < OrigDepth);
   assign md_take = md_req_valid_o && md_req_ready_i;
-  assign fetched_all = (fetched_q + word_count_t'(md_take)) == head_words;
+  assign take_current = md_take && fetch_current;
+  assign take_head = md_take && !fetch_current;
+
+  assign head_fetched = fetched_q + word_count_t'(take_head);
+  assign current_fetched = current_fetched_q + word_count_t'(take_current);
+  assign head_word_ready = (head_words == '0) || (head_fetched != '0);
+  assign beat_word_ready = (current_words_q == '0)
+                        || (current_fetched > word_count_t'(current_index_q));
 
   // Word k of an RMD pass is the 8x4 block of beat k
   always_comb begin
     beat_index_t k;
-    logic [1:0]  dx;
-    logic [2:0]  dy;
-    k = beat_index_t'(fetched_q);
-    case (ctx_info_i.pass.level)
+    logic [1:0] dx;
+    logic [2:0] dy;
+    k = beat_index_t'(fetch_index);
+    case (fetch_info.pass.level)
       Level4:  {dx, dy} = '0;
       Level8:  {dx, dy} = {2'd0, 2'd0, k[0]};
       Level16: {dx, dy} = {1'b0, k[1], 1'b0, k[2], k[0]};
-      default: {dx, dy} = {k[2:1], ctx_info_i.pass.strip, k[0]};
+      default: {dx, dy} = {k[2:1], fetch_info.pass.strip, k[0]};
     endcase
-    md_req_o.tile  = ctx_info_i.pass.tile;
+    md_req_o.tile  = fetch_info.pass.tile;
     md_req_o.plane = PlaneY;
-    md_req_o.blk_x = ctx_info_i.pass.x4[3:1] + dx;
-    md_req_o.blk_y = ctx_info_i.pass.y4 + 4'(dy);
+    md_req_o.blk_x = fetch_info.pass.x4[3:1] + dx;
+    md_req_o.blk_y = fetch_info.pass.y4 + 4'(dy);
   end
 
   // ===========================================================================
@@ -160,29 +184,34 @@ module dy_pred_issue
   // The output FIFO drains one write per cycle and has no back pressure.
   // credit_q predicts its occupancy, counted in writes, when the beat issued
   // now reaches it. A pass writes at most one beat per cycle, so a pass whose
-  // first write fits has room for all of them and never stalls.
+  // first write fits has room for all of them.
   assign credit_drained = credit_q - credit_t'(credit_q != '0);
   assign start_push     = !ctx_info_i.rmd || (ctx_info_i.pass.level <= Level8);
   assign credit_ok      = (32'(credit_drained) + 32'(start_push)) <= OutDepth - 1;
 
-  assign start     = !current_valid_q && ctx_valid_i && credit_ok && fetched_all;
-  assign issue_o   = current_valid_q || start;
-  assign ctx_pop_o = start;
+  assign start          = !current_valid_q && ctx_valid_i && credit_ok && head_word_ready;
+  assign issue_o        = current_valid_q ? beat_word_ready : start;
+  assign ctx_pop_o      = start;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      current_valid_q <= 1'b0;
-      current_index_q <= '0;
-      credit_q        <= '0;
-      fetched_q       <= '0;
-      held_q          <= '0;
+      current_valid_q   <= 1'b0;
+      current_index_q   <= '0;
+      current_words_q   <= '0;
+      current_fetched_q <= '0;
+      credit_q          <= '0;
+      fetched_q         <= '0;
+      held_q            <= '0;
     end else begin
       credit_q <= credit_drained + credit_t'(issue_o && beat_o.push);
       held_q   <= held_q + orig_count_t'(md_take) - orig_count_t'(md_use_i);
       if (ctx_pop_o) begin
-        fetched_q <= '0;
-      end else if (md_take) begin
-        fetched_q <= fetched_q + 4'd1;
+        fetched_q         <= '0;
+        current_words_q   <= head_words;
+        current_fetched_q <= head_fetched;
+      end else begin
+        fetched_q         <= head_fetched;
+        current_fetched_q <= current_fetched;
       end
       if (issue_o) begin
         if (beat_o.last) begin
@@ -218,9 +247,11 @@ module dy_pred_issue
   a_use_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
     md_use_i |-> held_q != '0);
 
-  // A pass of N beats issues them in N consecutive cycles, each with room
-  a_pass_no_stall : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    issue_o && !beat_o.last |=> issue_o && current_valid_q);
+  // A started pass waits only while the MD store refuses its next word
+  a_pass_wait_md : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    current_valid_q && !issue_o |-> fetch_current && md_req_valid_o && !md_req_ready_i);
+  a_words_in_order : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !current_valid_q |-> current_fetched_q == current_words_q || current_words_q == '0);
   a_pass_write_room : assert property (@(posedge clk_i) disable iff (!rst_ni)
     issue_o && current_valid_q |-> (32'(credit_drained) + 32'(beat_o.push)) <= OutDepth - 1);
 `endif

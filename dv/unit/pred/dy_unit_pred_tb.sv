@@ -149,14 +149,21 @@ module dy_unit_pred_tb;
 
   // Accept of each tile's last 4x4 pass, and the cycles to its shortlist
   localparam int QuadShortlistCycles = 11;
-  longint       quad_accept   [NumTiles];
-  int           quad_latency  [$];
+  longint quad_accept [NumTiles];
+  int     quad_latency[       $];
 
   always_ff @(posedge clk) cycle <= cycle + 1;
 
   // Predictor-busy cycles, one per beat of every pass
+  longint busy_first;
+  longint busy_last;
+
   always_ff @(posedge clk) begin
-    if (rst_n && busy) busy_cycles <= busy_cycles + 1;
+    if (rst_n && busy) begin
+      busy_cycles <= busy_cycles + 1;
+      if (busy_first < 0) busy_first <= cycle;
+      busy_last <= cycle;
+    end
   end
 
   function automatic void fail(string text);
@@ -270,7 +277,8 @@ module dy_unit_pred_tb;
     if (accepts == 0) accept_first = cycle;
     accept_last = cycle;
     accepts++;
-    if (value.kind == PassRmd && value.level == Level4 && value.last) quad_accept[value.tile] = cycle;
+    if (value.kind == PassRmd && value.level == Level4 && value.last)
+      quad_accept[value.tile] = cycle;
     if (verbose) begin
       $display(
           "%0d: pass tile %0d kind %0d level %0d plane %0d cand %0d mode %0d strip %0d last %0d",
@@ -554,8 +562,11 @@ module dy_unit_pred_tb;
       check_all_seen();
       foreach (quad_latency[i]) begin
         if (quad_latency[i] != QuadShortlistCycles) begin
-          fail($sformatf("4x4 shortlist %0d cycles after its last pass, expected %0d",
-                         quad_latency[i], QuadShortlistCycles));
+          fail($sformatf(
+               "4x4 shortlist %0d cycles after its last pass, expected %0d",
+               quad_latency[i],
+               QuadShortlistCycles
+               ));
           break;
         end
       end
@@ -568,6 +579,63 @@ module dy_unit_pred_tb;
              accept_last - accept_first + 1,
              quad_writes,
              quad_last - quad_first + 1
+             ));
+      end
+    end
+  endtask
+
+  // One PU of each size, each in its own tile because a tile holds one
+  // original and one set of expected writes, with all RMD passes back to
+  // back. With the MD store always ready the predictor must be busy in every
+  // cycle from the first beat of the stream to the last.
+  task automatic mixed_stream();
+    pu_plan_t plans     [NumTiles];
+    int       level_of  [NumTiles];
+    dy_pass_t passes    [       $];
+    longint   beats;
+    int       start_rmd;
+    int       found;
+    for (int round = 0; round < 32; round++) begin
+      expected.delete();
+      passes.delete();
+      rmd_all.delete();
+      level_of = '{0, 1, 2, 3};
+      level_of.shuffle();
+      for (int t = 0; t < NumTiles; t++) begin
+        plan_pu(dy_tile_t'(t), 4 << level_of[t], $urandom_range(34), plans[t], passes);
+      end
+      beats = 0;
+      foreach (passes[i])
+      beats += passes[i].level == Level4 ? 1 : passes[i].level == Level8 ? 2 : 8;
+      start_rmd  = rmd_seen;
+      busy_first = -1;
+      foreach (passes[i]) send_pass(passes[i]);
+      wait_idle(passes_sent);
+
+      if (rmd_seen != start_rmd + NumTiles) begin
+        fail($sformatf(
+             "mixed stream: %0d shortlist answers, expected %0d", rmd_seen - start_rmd, NumTiles));
+      end
+      for (int t = 0; t < NumTiles; t++) begin
+        if (plans[t].num != MaxCand) begin
+          fail($sformatf("model list of %0d entries, expected %0d", plans[t].num, MaxCand));
+        end
+        found = 0;
+        foreach (rmd_all[i]) begin
+          if (rmd_all[i].tile == dy_tile_t'(t)) begin
+            check_shortlist(plans[t], rmd_all[i]);
+            found++;
+          end
+        end
+        if (found != 1) fail($sformatf("tile %0d: %0d shortlists, expected one", t, found));
+      end
+      check_all_seen();
+      if (busy_last - busy_first + 1 != beats) begin
+        fail($sformatf(
+             "mixed stream of %0d beats: predictor busy from cycle %0d to %0d",
+             beats,
+             busy_first,
+             busy_last
              ));
       end
     end
@@ -693,6 +761,7 @@ module dy_unit_pred_tb;
     // Every mode at every PU size, then chroma at every block size
     case (test)
       "quad_stream": quad_stream();
+      "mixed_stream": mixed_stream();
       "modes", "stall", "serial": begin
         foreach (sizes[s]) begin
           for (int mode = 0; mode < 35; mode++)
