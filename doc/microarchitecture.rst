@@ -146,6 +146,19 @@ slot-ready register and pass output register provide. The assertions
 either of the two cycles. The next open of the tile may arrive in the cycle
 after ``open_done``.
 
+The candidate lists of a luma open are formed in the third stage, in the
+cycle in which the pruner answers, and are written with the reference slots.
+Every list has six entries. ``dy_nbr_cand`` takes planar and DC as entries 0
+and 1 and fills entries 2 to 5 from 18 offers of the section on the candidate
+list in the specification. An absent offer carries the mode value 63, which
+no other offer matches. An offer is dropped when it is planar, DC, absent or
+equal to an earlier offer, and each remaining offer goes to the entry given
+by the count of remaining offers ahead of it. The comparisons and the
+compaction are combinational between the pruner answer register and the slot
+registers, so the lists of every level are captured in one step at node open
+(DR-06) and no cycle is added to the capture. ``cand_num_o`` always reports
+six, and the assertion ``a_list_distinct`` checks every written list.
+
 2.4 Pruner channels
 -------------------
 
@@ -471,27 +484,36 @@ window samples it can reach. The offsets are computed in the index stage from
 the lane's own index and that of the group's first lane, and assertions check
 that every offset stays within its reach.
 
-A pass starts only when its consumers hold room for all of its beats, and
-its beats then issue on consecutive cycles, so a pass of N beats takes
-exactly N cycles (assertion ``a_pass_no_stall``). The following table lists
-the start conditions.
+A pass starts when its first write fits in the output FIFO and its first
+original word has been requested. Every later beat issues in the cycle after
+the one before it, unless its own original word has not been requested yet,
+and that happens only in a cycle in which the MD store refuses the word
+(assertion ``a_pass_wait_md``). A beat that has issued never waits inside the
+pipeline. The following table lists the conditions.
 
 =====================  ==========================================================
-Consumer               Condition at the first beat
+Consumer               Condition
 =====================  ==========================================================
-Output FIFO            the first write fits in the six-entry FIFO, which drains
-                       one write per cycle, so every later write of the pass fits
-MD store               every original word of the pass has been requested
+Output FIFO            the first write of the pass fits in the six-entry FIFO,
+                       which drains one write per cycle, so every later write
+                       of the pass fits
+MD store               the word of the beat has been requested, at the latest
+                       in the cycle of its issue
 Original buffer        room for the words requested, 12 words
 =====================  ==========================================================
 
-Original words are requested for the pass at the head of the context FIFO
-while the current pass issues, one word per cycle as the MD store accepts
-them, so an MD store stall delays the start of a pass and never a beat
-inside it. The words wait in a 12-word buffer in beat order and are taken in
-the tap stage. A word that arrives in its own tap stage passes the empty
-buffer. A 4×4 pass needs one word, an 8×8 RMD pass two and a 16×16 or 32×32
-RMD pass eight.
+Original words are requested in beat order, one word per cycle as the MD
+store accepts them. The remaining words of the current pass go first, and
+then those of the pass at the head of the context FIFO. A pass that follows
+a shorter one therefore starts after one word and fetches the rest as it
+issues, so the predictor has no idle cycle between passes while the MD store
+accepts every request. The unit test ``mixed_stream`` (``make
+test-unit-pred-8b`` and ``-10b``) checks this with one PU of every size and
+six candidates each, back to back. The MD store answers a request in time
+for the tap stage of a beat that issues in the request cycle. The words wait
+in a 12-word buffer in beat order and are taken in the tap stage. A word
+that arrives in its own tap stage passes the empty buffer. A 4×4 pass needs
+one word, an 8×8 RMD pass two and a 16×16 or 32×32 RMD pass eight.
 
 The residual stage pushes one write beat per pass beat into the output FIFO.
 A 4×4 RMD pass is a single beat that predicts list entries cand and cand + 1.

@@ -100,19 +100,35 @@ module dy_nbr_cand
   // ===========================================================================
 
   // Each fresh offer goes to the entry given by the count of fresh offers
-  // ahead of it, so the select is one level of AND-OR per entry.
-  logic [NumOffers-1:0][2:0] ahead;
-  logic [          2:0]      count;
+  // ahead of it. The counts saturate at four and are summed as a parallel
+  // prefix of five levels, because a running count over 18 offers would be
+  // too deep for one cycle behind the pruner answer.
+  localparam int unsigned NumSteps = $clog2(NumOffers);
+
+  logic [   NumSteps:0][NumOffers-1:0][2:0] partial;
+  logic [NumOffers-1:0][          2:0]      ahead;
+
+  function automatic logic [2:0] add_saturated(logic [2:0] a, logic [2:0] b);
+    logic [3:0] sum;
+    sum           = 4'(a) + 4'(b);
+    add_saturated = (sum > 4'(NumFree)) ? 3'(NumFree) : sum[2:0];
+  endfunction
 
   always_comb begin
-    count = '0;
     for (int i = 0; i < NumOffers; i++) begin
-      ahead[i] = count;
-      if (fresh[i] && (count != 3'(NumFree))) begin
-        count = count + 3'd1;
+      partial[0][i] = (i == 0) ? 3'd0 : 3'(fresh[i-1]);
+    end
+    for (int step = 1; step <= NumSteps; step++) begin
+      for (int i = 0; i < NumOffers; i++) begin
+        partial[step][i] = partial[step-1][i];
+        if (i >= (1 << (step - 1))) begin
+          partial[step][i] = add_saturated(partial[step-1][i], partial[step-1][i-(1<<(step-1))]);
+        end
       end
     end
   end
+
+  assign ahead = partial[NumSteps];
 
   always_comb begin
     cand_o         = '0;
