@@ -114,16 +114,20 @@ module dy_nbr_cand
     add_saturated = (sum > 4'(NumFree)) ? 3'(NumFree) : sum[2:0];
   endfunction
 
-  always_comb begin
-    for (int i = 0; i < NumOffers; i++) begin
-      partial[0][i] = (i == 0) ? 3'd0 : 3'(fresh[i-1]);
+  for (genvar i = 0; i < NumOffers; i++) begin : g_prefix
+    if (i == 0) begin : g_first
+      assign partial[0][i] = '0;
+    end else begin : g_rest
+      assign partial[0][i] = 3'(fresh[i-1]);
     end
-    for (int step = 1; step <= NumSteps; step++) begin
-      for (int i = 0; i < NumOffers; i++) begin
-        partial[step][i] = partial[step-1][i];
-        if (i >= (1 << (step - 1))) begin
-          partial[step][i] = add_saturated(partial[step-1][i], partial[step-1][i-(1<<(step-1))]);
-        end
+
+    for (genvar step = 1; step <= NumSteps; step++) begin : g_step
+      localparam int unsigned Distance = 1 << (step - 1);
+
+      if (i >= Distance) begin : g_add
+        assign partial[step][i] = add_saturated(partial[step-1][i], partial[step-1][i-Distance]);
+      end else begin : g_keep
+        assign partial[step][i] = partial[step-1][i];
       end
     end
   end
