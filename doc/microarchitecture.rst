@@ -149,8 +149,8 @@ after ``open_done``.
 The candidate lists of a luma open are formed in the third stage, in the
 cycle in which the pruner answers, and are written with the reference slots.
 Every list has six entries. ``dy_nbr_cand`` takes planar and DC as entries 0
-and 1 and fills entries 2 to 5 from 18 offers of the section on the candidate
-list in the specification. An absent offer carries the mode value 63, which
+and 1 and fills entries 2 to 5 from the 18 further offers of the specification,
+section 3.2. An absent offer carries the mode value 63, which
 no other offer matches. An offer is dropped when it is planar, DC, absent or
 equal to an earlier offer, and each remaining offer goes to the entry given
 by the count of remaining offers ahead of it. The comparisons and the
@@ -218,6 +218,31 @@ The fetch gives the quadtree a CTU as valid only when its MD store half is full
 and ``ctu_ready_o`` of its tile is high, and a CTU release goes to both. Both
 turn to the tile's next CTU in the cycle after the release, so a released CTU
 is never shown as valid again.
+
+2.5 Paths from input to output
+------------------------------
+
+A few handshakes of the neighbor manager and the predictor pass through the
+unit without a register, because the partner expects the answer in the same
+cycle. The following table lists every such path of ``dy_neighbor``,
+``dy_pred`` and ``dy_pruner`` and the units that the path crosses at the top
+level. The pruner has none.
+
+=====================================  ===================  ==========================
+Path                                   Unit                 Units crossed
+=====================================  ===================  ==========================
+``open_i``, ``commit_i``,              ``dy_neighbor``      quadtree, neighbor manager,
+``commit_valid_i`` to                                       quadtree
+``open_ready_o``
+the same and ``open_valid_i`` to       ``dy_neighbor``      quadtree, neighbor manager,
+``prune_valid_o``, ``open_i`` to                            pruner (read address of
+``prune_rd_o``                                              the candidate store RAMs)
+``commit_i`` to ``commit_ready_o``     ``dy_neighbor``      quadtree, neighbor manager,
+                                                            quadtree
+``pass_valid_i``, ``pass_i`` to        ``dy_pred``          scheduler output register,
+``ref_req_valid_o``, ``ref_req_o``                          predictor, neighbor manager
+                                                            (slot read into ``ref_q``)
+=====================================  ===================  ==========================
 
 3 Flow of one PU
 ================
