@@ -17,6 +17,7 @@ rtl/neighbor/dy_nbr_cand.sv
 rtl/neighbor/dy_nbr_filter.sv
 rtl/neighbor/dy_nbr_gather.sv
 rtl/neighbor/dy_nbr_line.sv
+rtl/neighbor/dy_nbr_pick.sv
 rtl/neighbor/dy_nbr_refs.sv
 rtl/neighbor/dy_nbr_slot.sv
 rtl/neighbor/dy_nbr_subst.sv

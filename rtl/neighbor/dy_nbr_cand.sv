@@ -1,13 +1,16 @@
 // =============================================================================
-// dy_nbr_cand.sv : six-entry candidate list of one PU size
+// dy_nbr_cand.sv : candidate offers of one PU size, duplicates marked
 // =============================================================================
 
 module dy_nbr_cand
   import dy_pkg::*;
-(
-    input  dy_mode_t        [2:0] mpm_i,
-    input  dy_prune_modes_t       prune_i,
-    output dy_cand_list_t         cand_o
+#(
+    localparam int unsigned NumOffers = 18
+) (
+    input  dy_mode_t        [          2:0] mpm_i,
+    input  dy_prune_modes_t                 prune_i,
+    output dy_mode_t        [NumOffers-1:0] offer_o,
+    output logic            [NumOffers-1:0] fresh_o
 );
 
   // ===========================================================================
@@ -15,8 +18,6 @@ module dy_nbr_cand
   // ===========================================================================
 
   // verilog_format: off
-  localparam int unsigned NumOffers = 18;     // after planar and DC
-  localparam int unsigned NumFree   = MaxCand - 2;
   localparam dy_mode_t    ModeNone  = '1;
   localparam dy_mode_t    ModeFirst = 6'd2;
   localparam dy_mode_t    ModeLast  = 6'd34;
@@ -95,58 +96,7 @@ module dy_nbr_cand
     end
   end
 
-  // ===========================================================================
-  // Compaction into entries 2 to 5
-  // ===========================================================================
-
-  // Each fresh offer goes to the entry given by the count of fresh offers
-  // ahead of it. The counts saturate at four and are summed as a parallel
-  // prefix of five levels, because a running count over 18 offers would be
-  // too deep for one cycle behind the pruner answer.
-  localparam int unsigned NumSteps = $clog2(NumOffers);
-
-  logic [   NumSteps:0][NumOffers-1:0][2:0] partial;
-  logic [NumOffers-1:0][          2:0]      ahead;
-
-  function automatic logic [2:0] add_saturated(logic [2:0] a, logic [2:0] b);
-    logic [3:0] sum;
-    sum           = 4'(a) + 4'(b);
-    add_saturated = (sum > 4'(NumFree)) ? 3'(NumFree) : sum[2:0];
-  endfunction
-
-  for (genvar i = 0; i < NumOffers; i++) begin : g_prefix
-    if (i == 0) begin : g_first
-      assign partial[0][i] = '0;
-    end else begin : g_rest
-      assign partial[0][i] = 3'(fresh[i-1]);
-    end
-
-    for (genvar step = 1; step <= NumSteps; step++) begin : g_step
-      localparam int unsigned Distance = 1 << (step - 1);
-
-      if (i >= Distance) begin : g_add
-        assign partial[step][i] = add_saturated(partial[step-1][i], partial[step-1][i-Distance]);
-      end else begin : g_keep
-        assign partial[step][i] = partial[step-1][i];
-      end
-    end
-  end
-
-  assign ahead = partial[NumSteps];
-
-  always_comb begin
-    cand_o         = '0;
-    cand_o.num     = 3'(MaxCand);
-    cand_o.mpm     = mpm_i;
-    cand_o.list[0] = ModePlanar;
-    cand_o.list[1] = ModeDc;
-    for (int k = 0; k < NumFree; k++) begin
-      for (int i = 0; i < NumOffers; i++) begin
-        if (fresh[i] && (ahead[i] == 3'(k))) begin
-          cand_o.list[k+2] = cand_o.list[k+2] | offer[i];
-        end
-      end
-    end
-  end
+  assign offer_o = offer;
+  assign fresh_o = fresh;
 
 endmodule

@@ -7,7 +7,8 @@ module dy_nbr_refs
 #(
     parameter  dy_cfg_t     Cfg        = DyCfg10bit,
     localparam int unsigned LumaSpan   = CtuSize,
-    localparam int unsigned LumaGroups = CtuSize / 4
+    localparam int unsigned LumaGroups = CtuSize / 4,
+    localparam int unsigned NumOffers  = 18
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -50,76 +51,75 @@ module dy_nbr_refs
   // ===========================================================================
 
   // Capture stage
-  logic                                              capture_valid_q;
-  dy_tile_t                                          capture_tile_q;
-  dy_level_t                                         capture_level_q;
-  logic                                              capture_chroma_q;
-  dy_sample_t    [    LumaSpan-1:0]                  capture_left_q;
-  dy_sample_t    [    LumaSpan-1:0]                  capture_top_q;
-  dy_sample_t    [             1:0]                  capture_corner_q;
-  logic          [  LumaGroups-1:0]                  capture_avail_left_q;
-  logic          [  LumaGroups-1:0]                  capture_avail_top_q;
-  logic                                              capture_avail_corner_q;
-  dy_mode_t                                          capture_mode_a_q;
-  dy_mode_t                                          capture_mode_b_q;
+  logic                                                            capture_valid_q;
+  dy_tile_t                                                        capture_tile_q;
+  dy_level_t                                                       capture_level_q;
+  logic                                                            capture_chroma_q;
+  dy_sample_t   [    LumaSpan-1:0]                                 capture_left_q;
+  dy_sample_t   [    LumaSpan-1:0]                                 capture_top_q;
+  dy_sample_t   [             1:0]                                 capture_corner_q;
+  logic         [  LumaGroups-1:0]                                 capture_avail_left_q;
+  logic         [  LumaGroups-1:0]                                 capture_avail_top_q;
+  logic                                                            capture_avail_corner_q;
+  dy_mode_t                                                        capture_mode_a_q;
+  dy_mode_t                                                        capture_mode_b_q;
 
   // Substitution stage
-  dy_sample_t    [   NumLevels-1:0][   LumaSpan-1:0] substituted_left;
-  dy_sample_t    [   NumLevels-1:0][   LumaSpan-1:0] substituted_top;
-  dy_sample_t    [   NumLevels-1:0]                  substituted_corner;
-  dy_sample_t    [             1:0][ ChromaSpan-1:0] chroma_substituted_left;
-  dy_sample_t    [             1:0][ ChromaSpan-1:0] chroma_substituted_top;
-  dy_sample_t    [             1:0]                  chroma_substituted_corner;
-  logic          [ChromaGroups-1:0]                  chroma_span;
-  dy_mode_t      [             2:0]                  mpm;
-  dy_cand_list_t [   NumLevels-1:0]                  level_cand;
+  dy_sample_t   [   NumLevels-1:0][   LumaSpan-1:0]                substituted_left;
+  dy_sample_t   [   NumLevels-1:0][   LumaSpan-1:0]                substituted_top;
+  dy_sample_t   [   NumLevels-1:0]                                 substituted_corner;
+  dy_sample_t   [             1:0][ ChromaSpan-1:0]                chroma_substituted_left;
+  dy_sample_t   [             1:0][ ChromaSpan-1:0]                chroma_substituted_top;
+  dy_sample_t   [             1:0]                                 chroma_substituted_corner;
+  logic         [ChromaGroups-1:0]                                 chroma_span;
+  dy_mode_t     [             2:0]                                 mpm;
+  dy_mode_t     [   NumLevels-1:0][  NumOffers-1:0]                level_offer;
+  logic         [   NumLevels-1:0][  NumOffers-1:0]                level_fresh;
 
-  logic                                              reference_valid_q;
-  dy_tile_t                                          reference_tile_q;
-  dy_level_t                                         reference_level_q;
-  logic                                              reference_chroma_q;
-  dy_sample_t    [   NumLevels-1:0][   LumaSpan-1:0] reference_left_q;
-  dy_sample_t    [   NumLevels-1:0][   LumaSpan-1:0] reference_top_q;
-  dy_sample_t    [   NumLevels-1:0]                  reference_corner_q;
-  dy_mode_t      [             2:0]                  reference_mpm_q;
+  logic                                                            reference_valid_q;
+  dy_tile_t                                                        reference_tile_q;
+  dy_level_t                                                       reference_level_q;
+  logic                                                            reference_chroma_q;
+  dy_sample_t   [   NumLevels-1:0][   LumaSpan-1:0]                reference_left_q;
+  dy_sample_t   [   NumLevels-1:0][   LumaSpan-1:0]                reference_top_q;
+  dy_sample_t   [   NumLevels-1:0]                                 reference_corner_q;
+  dy_mode_t     [             2:0]                                 reference_mpm_q;
 
   // Filter stage
-  dy_sample_t    [   NumLevels-1:1][   LumaSpan-1:0] smoothed_left;
-  dy_sample_t    [   NumLevels-1:1][   LumaSpan-1:0] smoothed_top;
-  dy_sample_t    [   NumLevels-1:1]                  smoothed_corner;
-  logic          [    NumTiles-1:0][NumRefSlots-1:0] slot_we;
-  dy_cand_list_t [    NumTiles-1:0][  NumLevels-1:0] slot_cand_q;
-  dy_ref_line_t  [    NumTiles-1:0][NumRefSlots-1:0] slot_raw;
-  dy_ref_line_t  [    NumTiles-1:0][  NumLevels-1:1] slot_filtered;
-  dy_cand_list_t [    NumTiles-1:0][NumRefSlots-1:0] slot_cand;
-  dy_ref_set_t                                       ref_q;
+  dy_sample_t   [   NumLevels-1:1][   LumaSpan-1:0]                smoothed_left;
+  dy_sample_t   [   NumLevels-1:1][   LumaSpan-1:0]                smoothed_top;
+  dy_sample_t   [   NumLevels-1:1]                                 smoothed_corner;
+  logic         [    NumTiles-1:0][NumRefSlots-1:0]                slot_we;
+  dy_mode_t     [    NumTiles-1:0][  NumLevels-1:0][NumOffers-1:0] slot_offer_q;
+  dy_ref_line_t [    NumTiles-1:0][NumRefSlots-1:0]                slot_raw;
+  dy_ref_line_t [    NumTiles-1:0][  NumLevels-1:1]                slot_filtered;
+  logic         [    NumTiles-1:0][  NumLevels-1:0][NumOffers-1:0] slot_fresh_q;
+  dy_ref_set_t                                                     ref_q;
 
   // ===========================================================================
   // Most probable modes
   // ===========================================================================
 
   function automatic logic [2:0][5:0] make_mpm(dy_mode_t mode_a, dy_mode_t mode_b);
-    dy_mode_t [2:0] most_probable;
     if (mode_a == mode_b) begin
       if (mode_a < 2) begin
-        most_probable = {ModeVer, ModeDc, ModePlanar};
+        make_mpm = {ModeVer, ModeDc, ModePlanar};
       end else begin
-        most_probable[0] = mode_a;
-        most_probable[1] = 6'd2 + {1'b0, 5'(mode_a + 6'd29)};
-        most_probable[2] = 6'd2 + {1'b0, 5'(mode_a - 6'd1)};
+        make_mpm[0] = mode_a;
+        make_mpm[1] = 6'd2 + {1'b0, 5'(mode_a + 6'd29)};
+        make_mpm[2] = 6'd2 + {1'b0, 5'(mode_a - 6'd1)};
       end
     end else begin
-      most_probable[0] = mode_a;
-      most_probable[1] = mode_b;
+      make_mpm[0] = mode_a;
+      make_mpm[1] = mode_b;
       if (mode_a != ModePlanar && mode_b != ModePlanar) begin
-        most_probable[2] = ModePlanar;
+        make_mpm[2] = ModePlanar;
       end else if (mode_a != ModeDc && mode_b != ModeDc) begin
-        most_probable[2] = ModeDc;
+        make_mpm[2] = ModeDc;
       end else begin
-        most_probable[2] = ModeVer;
+        make_mpm[2] = ModeVer;
       end
     end
-    return most_probable;
   endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -259,6 +259,8 @@ module dy_nbr_refs
   // Candidate lists
   // ===========================================================================
 
+  dy_mode_t [NumTiles-1:0][NumLevels-1:0][2:0] slot_mpm_q;
+
   // The pruner answers in the reference stage. A 4x4 PU takes the modes of
   // its 8x8 block.
   assign prune_valid_o   = open_fire_i && !open_i.chroma;
@@ -266,11 +268,15 @@ module dy_nbr_refs
   assign prune_rd_o.x4   = open_i.x4;
   assign prune_rd_o.y4   = open_i.y4;
 
+  // The slots keep the offers and their fresh flags, and the list is
+  // compacted at the read port. Compacting before the slot write would put
+  // the whole list behind the pruner answer in one cycle.
   for (genvar l = 0; l < NumLevels; l++) begin : g_cand
     dy_nbr_cand u_cand (
         .mpm_i  (reference_mpm_q),
         .prune_i(prune_rsp_i.blk[(l==0)?0 : l-1]),
-        .cand_o (level_cand[l])
+        .offer_o(level_offer[l]),
+        .fresh_o(level_fresh[l])
     );
   end
 
@@ -315,12 +321,13 @@ module dy_nbr_refs
 
       always_ff @(posedge clk_i) begin
         if (slot_we[t][l]) begin
-          slot_cand_q[t][l] <= level_cand[l];
+          slot_offer_q[t][l] <= level_offer[l];
+          slot_fresh_q[t][l] <= level_fresh[l];
+          slot_mpm_q[t][l]   <= reference_mpm_q;
         end
       end
 
-      assign slot_cand[t][l]  = slot_cand_q[t][l];
-      assign cand_num_o[t][l] = slot_we[t][l] ? level_cand[l].num : slot_cand_q[t][l].num;
+      assign cand_num_o[t][l] = 3'(MaxCand);
     end
 
     for (genvar p = 0; p < 2; p++) begin : g_chroma
@@ -334,8 +341,6 @@ module dy_nbr_refs
           .top_i   (reference_top_q[Level16+p][ChromaSpan-1:0]),
           .line_o  (slot_raw[t][SlotCb+p])
       );
-
-      assign slot_cand[t][SlotCb+p] = '0;
     end
   end
 
@@ -352,12 +357,28 @@ module dy_nbr_refs
 
   // Only luma 8x8 to 32x32 keep a filtered line, the other slots return
   // their raw line in its place
-  logic         read_filtered;
-  dy_ref_line_t read_raw;
-  dy_ref_line_t read_smooth;
+  logic                          read_filtered;
+  logic                          read_luma;
+  dy_ref_line_t                  read_raw;
+  dy_ref_line_t                  read_smooth;
+  dy_mode_t      [NumOffers-1:0] read_offer;
+  logic          [NumOffers-1:0] read_fresh;
+  dy_mode_t      [          2:0] read_mpm;
+  dy_cand_list_t                 read_cand;
 
   assign read_filtered = (ref_req_i.slot != '0) && (ref_req_i.slot < 3'(NumLevels));
+  assign read_luma     = ref_req_i.slot < 3'(NumLevels);
   assign read_raw      = slot_raw[ref_req_i.tile][ref_req_i.slot];
+  assign read_offer    = slot_offer_q[ref_req_i.tile][ref_req_i.slot[1:0]];
+  assign read_fresh    = slot_fresh_q[ref_req_i.tile][ref_req_i.slot[1:0]];
+  assign read_mpm      = slot_mpm_q[ref_req_i.tile][ref_req_i.slot[1:0]];
+
+  dy_nbr_pick u_pick (
+      .offer_i(read_offer),
+      .fresh_i(read_fresh),
+      .mpm_i  (read_mpm),
+      .cand_o (read_cand)
+  );
 
   always_comb begin
     case (ref_req_i.slot[1:0])
@@ -371,7 +392,7 @@ module dy_nbr_refs
     if (ref_req_valid_i) begin
       ref_q.raw      <= read_raw;
       ref_q.filtered <= read_filtered ? read_smooth : read_raw;
-      ref_q.cand     <= slot_cand[ref_req_i.tile][ref_req_i.slot];
+      ref_q.cand     <= read_luma ? read_cand : '0;
     end
   end
 
@@ -412,25 +433,22 @@ module dy_nbr_refs
                                    |-> (capture_avail_top_q
                                         & (capture_avail_top_q + 1'b1)) == '0);
 
-  // Every luma list holds six distinct modes
-  logic [NumLevels-1:0] list_distinct;
+  // Every luma list read holds six distinct modes
+  logic list_distinct;
 
   always_comb begin
-    list_distinct = '1;
-    for (int l = 0; l < NumLevels; l++) begin
-      for (int i = 0; i < MaxCand; i++) begin
-        for (int j = 0; j < i; j++) begin
-          if (level_cand[l].list[i] == level_cand[l].list[j]) begin
-            list_distinct[l] = 1'b0;
-          end
+    list_distinct = 1'b1;
+    for (int i = 0; i < MaxCand; i++) begin
+      for (int j = 0; j < i; j++) begin
+        if (read_cand.list[i] == read_cand.list[j]) begin
+          list_distinct = 1'b0;
         end
       end
     end
   end
 
-  a_list_distinct : assert property (reference_valid_q && !reference_chroma_q
-                                     |-> (&list_distinct)
-                                         && (level_cand[0].num == 3'(MaxCand)));
+  a_list_distinct : assert property (ref_req_valid_i && read_luma
+                                     |-> list_distinct && (read_cand.num == 3'(MaxCand)));
   // verilog_format: on
 `endif
 

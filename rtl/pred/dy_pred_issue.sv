@@ -126,26 +126,34 @@ module dy_pred_issue
   // The MD store answers in time for the tap stage of a beat that issues in
   // the cycle of its request. A beat then waits only while the MD store
   // refuses its word.
-  word_count_t head_words;
-  word_count_t fetched_q;
-  word_count_t current_words_q;
-  word_count_t current_fetched_q;
-  orig_count_t held_q;
-  logic        fetch_current;
-  logic        md_take;
-  logic        take_current;
-  logic        take_head;
-  info_t       fetch_info;
-  word_count_t fetch_index;
-  word_count_t head_fetched;
-  word_count_t current_fetched;
-  logic        head_word_ready;
-  logic        beat_word_ready;
+  word_count_t       head_words;
+  word_count_t       fetched_q;
+  word_count_t       current_words_q;
+  word_count_t       current_fetched_q;
+  orig_count_t       held_q;
+  logic              fetch_current;
+  logic              md_take;
+  logic              take_current;
+  logic              take_head;
+  dy_tile_t          fetch_tile;
+  dy_level_t         fetch_level;
+  logic        [2:0] fetch_x8;
+  dy_pos_t           fetch_y4;
+  logic        [1:0] fetch_strip;
+  beat_index_t       fetch_index;
+  word_count_t       head_fetched;
+  word_count_t       current_fetched;
+  logic              head_word_ready;
+  logic              beat_word_ready;
 
   assign head_words = ctx_info_i.rmd ? word_count_t'(ctx_info_i.last_beat) + 4'd1 : '0;
   assign fetch_current = current_valid_q && (current_fetched_q < current_words_q);
-  assign fetch_info = fetch_current ? current_q : ctx_info_i;
-  assign fetch_index = fetch_current ? current_fetched_q : fetched_q;
+  assign fetch_tile = fetch_current ? current_q.pass.tile : ctx_info_i.pass.tile;
+  assign fetch_level = fetch_current ? current_q.pass.level : ctx_info_i.pass.level;
+  assign fetch_x8 = fetch_current ? current_q.pass.x4[3:1] : ctx_info_i.pass.x4[3:1];
+  assign fetch_y4 = fetch_current ? current_q.pass.y4 : ctx_info_i.pass.y4;
+  assign fetch_strip = fetch_current ? current_q.pass.strip : ctx_info_i.pass.strip;
+  assign fetch_index = beat_index_t'(fetch_current ? current_fetched_q : fetched_q);
 
   assign md_req_valid_o = (fetch_current || (ctx_valid_i && (fetched_q < head_words)))
                        && (32'(held_q) < OrigDepth);
@@ -164,17 +172,17 @@ module dy_pred_issue
     beat_index_t k;
     logic [1:0] dx;
     logic [2:0] dy;
-    k = beat_index_t'(fetch_index);
-    case (fetch_info.pass.level)
+    k = fetch_index;
+    case (fetch_level)
       Level4:  {dx, dy} = '0;
       Level8:  {dx, dy} = {2'd0, 2'd0, k[0]};
       Level16: {dx, dy} = {1'b0, k[1], 1'b0, k[2], k[0]};
-      default: {dx, dy} = {k[2:1], fetch_info.pass.strip, k[0]};
+      default: {dx, dy} = {k[2:1], fetch_strip, k[0]};
     endcase
-    md_req_o.tile  = fetch_info.pass.tile;
+    md_req_o.tile  = fetch_tile;
     md_req_o.plane = PlaneY;
-    md_req_o.blk_x = fetch_info.pass.x4[3:1] + dx;
-    md_req_o.blk_y = fetch_info.pass.y4 + 4'(dy);
+    md_req_o.blk_x = fetch_x8 + dx;
+    md_req_o.blk_y = fetch_y4 + 4'(dy);
   end
 
   // ===========================================================================
