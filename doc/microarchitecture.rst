@@ -146,18 +146,21 @@ slot-ready register and pass output register provide. The assertions
 either of the two cycles. The next open of the tile may arrive in the cycle
 after ``open_done``.
 
-The candidate lists of a luma open are formed in the third stage, in the
-cycle in which the pruner answers, and are written with the reference slots.
-Every list has six entries. ``dy_nbr_cand`` takes planar and DC as entries 0
-and 1 and fills entries 2 to 5 from the 18 further offers of the specification,
-section 3.2. An absent offer carries the mode value 63, which
-no other offer matches. An offer is dropped when it is planar, DC, absent or
-equal to an earlier offer, and each remaining offer goes to the entry given
-by the count of remaining offers ahead of it. The comparisons and the
-compaction are combinational between the pruner answer register and the slot
-registers, so the lists of every level are captured in one step at node open
-(DR-06) and no cycle is added to the capture. ``cand_num_o`` always reports
-six, and the assertion ``a_list_distinct`` checks every written list.
+Every luma candidate list has six entries. Planar and DC are entries 0 and
+1, and entries 2 to 5 are filled from the 18 further offers of the
+specification, section 3.2. ``dy_nbr_cand`` forms the offers in the third
+stage of a luma open, in the cycle in which the pruner answers, and marks
+each offer that is absent, planar, DC or equal to an earlier offer. An
+absent offer carries the mode value 63, which no other offer matches. The
+offers, their marks and the MPMs are written with the reference slots, so
+the lists of every level are captured in one step at node open (DR-06) and
+no cycle is added to the capture. ``dy_nbr_pick`` compacts the list at the
+read port, where each unmarked offer goes to the entry given by the count of
+unmarked offers ahead of it, and the list enters ``ref_q`` with the
+reference lines. The compaction is placed after the slots because the whole
+list behind the pruner answer does not fit in one cycle. ``cand_num_o``
+always reports six, and the assertion ``a_list_distinct`` checks every list
+that is read.
 
 2.4 Pruner channels
 -------------------
