@@ -149,6 +149,22 @@ slot-ready register and pass output register provide. The assertions
 either of the two cycles. The next open of the tile may arrive in the cycle
 after ``open_done``.
 
+Every luma candidate list has six entries. Planar and DC are entries 0 and
+1, and entries 2 to 5 are filled from the 18 further offers of the
+specification, section 3.2. ``dy_nbr_cand`` forms the offers in the third
+stage of a luma open, in the cycle in which the pruner answers, and marks
+each offer that is absent, planar, DC or equal to an earlier offer. An
+absent offer carries the mode value 63, which no other offer matches. The
+offers, their marks and the MPMs are written with the reference slots, so
+the lists of every level are captured in one step at node open (DR-06) and
+no cycle is added to the capture. ``dy_nbr_pick`` compacts the list at the
+read port, where each unmarked offer goes to the entry given by the count of
+unmarked offers ahead of it, and the list enters ``ref_q`` with the
+reference lines. The compaction is placed after the slots because the whole
+list behind the pruner answer does not fit in one cycle. ``cand_num_o``
+always reports six, and the assertion ``a_list_distinct`` checks every list
+that is read.
+
 2.4 Pruner channels
 -------------------
 
@@ -208,6 +224,31 @@ The fetch gives the quadtree a CTU as valid only when its MD store half is full
 and ``ctu_ready_o`` of its tile is high, and a CTU release goes to both. Both
 turn to the tile's next CTU in the cycle after the release, so a released CTU
 is never shown as valid again.
+
+2.5 Paths from input to output
+------------------------------
+
+A few handshakes of the neighbor manager and the predictor pass through the
+unit without a register, because the partner expects the answer in the same
+cycle. The following table lists every such path of ``dy_neighbor``,
+``dy_pred`` and ``dy_pruner`` and the units that the path crosses at the top
+level. The pruner has none.
+
+=====================================  ===================  ==========================
+Path                                   Unit                 Units crossed
+=====================================  ===================  ==========================
+``open_i``, ``commit_i``,              ``dy_neighbor``      quadtree, neighbor manager,
+``commit_valid_i`` to                                       quadtree
+``open_ready_o``
+the same and ``open_valid_i`` to       ``dy_neighbor``      quadtree, neighbor manager,
+``prune_valid_o``, ``open_i`` to                            pruner (read address of
+``prune_rd_o``                                              the candidate store RAMs)
+``commit_i`` to ``commit_ready_o``     ``dy_neighbor``      quadtree, neighbor manager,
+                                                            quadtree
+``pass_valid_i``, ``pass_i`` to        ``dy_pred``          scheduler output register,
+``ref_req_valid_o``, ``ref_req_o``                          predictor, neighbor manager
+                                                            (slot read into ``ref_q``)
+=====================================  ===================  ==========================
 
 3 Flow of one PU
 ================
@@ -531,27 +572,36 @@ window samples it can reach. The offsets are computed in the index stage from
 the lane's own index and that of the group's first lane, and assertions check
 that every offset stays within its reach.
 
-A pass starts only when its consumers hold room for all of its beats, and
-its beats then issue on consecutive cycles, so a pass of N beats takes
-exactly N cycles (assertion ``a_pass_no_stall``). The following table lists
-the start conditions.
+A pass starts when its first write fits in the output FIFO and its first
+original word has been requested. Every later beat issues in the cycle after
+the one before it, unless its own original word has not been requested yet,
+and that happens only in a cycle in which the MD store refuses the word
+(assertion ``a_pass_wait_md``). A beat that has issued never waits inside the
+pipeline. The following table lists the conditions.
 
 =====================  ==========================================================
-Consumer               Condition at the first beat
+Consumer               Condition
 =====================  ==========================================================
-Output FIFO            the first write fits in the six-entry FIFO, which drains
-                       one write per cycle, so every later write of the pass fits
-MD store               every original word of the pass has been requested
+Output FIFO            the first write of the pass fits in the six-entry FIFO,
+                       which drains one write per cycle, so every later write
+                       of the pass fits
+MD store               the word of the beat has been requested, at the latest
+                       in the cycle of its issue
 Original buffer        room for the words requested, 12 words
 =====================  ==========================================================
 
-Original words are requested for the pass at the head of the context FIFO
-while the current pass issues, one word per cycle as the MD store accepts
-them, so an MD store stall delays the start of a pass and never a beat
-inside it. The words wait in a 12-word buffer in beat order and are taken in
-the tap stage. A word that arrives in its own tap stage passes the empty
-buffer. A 4×4 pass needs one word, an 8×8 RMD pass two and a 16×16 or 32×32
-RMD pass eight.
+Original words are requested in beat order, one word per cycle as the MD
+store accepts them. The remaining words of the current pass go first, and
+then those of the pass at the head of the context FIFO. A pass that follows
+a shorter one therefore starts after one word and fetches the rest as it
+issues, so the predictor has no idle cycle between passes while the MD store
+accepts every request. The unit test ``mixed_stream`` (``make
+test-unit-pred-8b`` and ``-10b``) checks this with one PU of every size and
+six candidates each, back to back. The MD store answers a request in time
+for the tap stage of a beat that issues in the request cycle. The words wait
+in a 12-word buffer in beat order and are taken in the tap stage. A word
+that arrives in its own tap stage passes the empty buffer. A 4×4 pass needs
+one word, an 8×8 RMD pass two and a 16×16 or 32×32 RMD pass eight.
 
 The residual stage pushes one write beat per pass beat into the output FIFO.
 A 4×4 RMD pass is a single beat that predicts list entries cand and cand + 1.
