@@ -98,6 +98,7 @@ module dy_fetch
   logic            [           3:0] claim_width8;
   logic            [           3:0] claim_height8;
   logic                             ar_valid;
+  dy_tag_t                          ar_id;
   dy_addr_t                         ar_addr;
   logic            [           2:0] ar_len;
   logic                             burst_valid;
@@ -125,6 +126,7 @@ module dy_fetch
       .claim_height8_o(claim_height8),
       .ar_valid_o     (ar_valid),
       .ar_ready_i     (axi_rsp_i.ar_ready),
+      .ar_id_o        (ar_id),
       .ar_addr_o      (ar_addr),
       .ar_len_o       (ar_len),
       .burst_valid_o  (burst_valid),
@@ -144,7 +146,7 @@ module dy_fetch
 
   always_comb begin
     axi_req_o          = '0;
-    axi_req_o.ar.id    = job_i.job_tag;
+    axi_req_o.ar.id    = ar_id;
     axi_req_o.ar.addr  = ar_addr;
     axi_req_o.ar.len   = 8'(ar_len);
     axi_req_o.ar.size  = 3'd4;
@@ -238,21 +240,51 @@ module dy_fetch
   // quadtree only once its pruner modes are stored.
   always_comb begin
     for (int t = 0; t < NumTiles; t++) begin
-      room[t]        = (half_state_q[t][fill_half_q[t]] == HalfEmpty) && prune_claim_ready_i;
-      ctu_valid_o[t] = (half_state_q[t][cur_half_q[t]] == HalfFull) && prune_ready_i[t];
-      ctu_info_o[t]  = half_info_q[t][cur_half_q[t]];
+      room[t]       = (half_state_q[t][fill_half_q[t]] == HalfEmpty) && prune_claim_ready_i;
+      ctu_info_o[t] = half_info_q[t][cur_half_q[t]];
+    end
+  end
+
+  // CTU valid is registered so that no path runs from the pruner's ready to
+  // the quadtree. It drops in the cycle after a release and rises again one
+  // cycle after the next CTU is full and pruned.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctu_valid_o <= '0;
+    end else begin
+      for (int t = 0; t < NumTiles; t++) begin
+        ctu_valid_o[t] <= (half_state_q[t][cur_half_q[t]] == HalfFull) && prune_ready_i[t]
+                       && !ctu_release_i[t] && !start_i;
+      end
+    end
+  end
+
+  // Pruner slot claim
+  // The claim reaches the pruner one cycle after the MD store half is taken,
+  // which keeps the pruner's ready off the path to its claim inputs. The next
+  // claim waits for the whole burst sequence of this one, so the pruner has
+  // taken the slot long before the fetch looks at its ready again.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prune_claim_valid_o   <= 1'b0;
+      prune_claim_tile_o    <= '0;
+      prune_claim_width8_o  <= '0;
+      prune_claim_height8_o <= '0;
+    end else begin
+      prune_claim_valid_o <= claim;
+      if (claim) begin
+        prune_claim_tile_o    <= claim_tile;
+        prune_claim_width8_o  <= claim_width8;
+        prune_claim_height8_o <= claim_height8;
+      end
     end
   end
 
   // Luma words go to the pruner store as they go to the MD store
-  assign prune_claim_valid_o   = claim;
-  assign prune_claim_tile_o    = claim_tile;
-  assign prune_claim_width8_o  = claim_width8;
-  assign prune_claim_height8_o = claim_height8;
-  assign prune_wr_valid_o      = wr_valid && !wr_addr[7];
-  assign prune_wr_addr_o       = wr_addr[6:0];
-  assign prune_wr_data_o       = wr_data;
-  assign prune_filled_o        = filled;
+  assign prune_wr_valid_o = wr_valid && !wr_addr[7];
+  assign prune_wr_addr_o  = wr_addr[6:0];
+  assign prune_wr_data_o  = wr_data;
+  assign prune_filled_o   = filled;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -330,7 +362,8 @@ module dy_fetch
   // Region r of a CTU holds a sample when its right or lower half exists
   function automatic logic region_in_pic(logic [1:0] region, logic [3:0] width8,
                                          logic [3:0] height8);
-    return (!region[0] || (width8 > 4'(HalfExtent))) && (!region[1] || (height8 > 4'(HalfExtent)));
+    region_in_pic = (!region[0] || (width8 > 4'(HalfExtent)))
+                 && (!region[1] || (height8 > 4'(HalfExtent)));
   endfunction
 
   always_comb begin
@@ -350,7 +383,7 @@ module dy_fetch
   // the picture's last CTU can hold a single region.
   function automatic logic [1:0] read_region(dy_plane_e plane, logic [1:0] x4_top,
                                              logic [1:0] y4_top);
-    return (plane == PlaneY) ? {y4_top[1], x4_top[1]} : {y4_top[0], x4_top[0]};
+    read_region = (plane == PlaneY) ? {y4_top[1], x4_top[1]} : {y4_top[0], x4_top[0]};
   endfunction
 
   logic [NumTiles-1:0][1:0][1:0] slot_region_q;
@@ -536,6 +569,12 @@ module dy_fetch
 
   a_claim_with_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) claim |-> prune_claim_ready_i);
+
+  // The registered claim still finds the slot free, and no claim follows it
+  // before the pruner has taken it
+  a_claim_taken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    prune_claim_valid_o && !start_i |-> prune_claim_ready_i && !claim);
 
   for (genvar t = 0; t < NumTiles; t++) begin : g_tile_assert
     a_shown_not_released :

@@ -10,7 +10,7 @@ module dy_fetch_ar
     input logic clk_i,
     input logic rst_ni,
 
-    // Tag and QP fields of the descriptor are used elsewhere
+    // The QP fields of the descriptor are used elsewhere
     /* verilator lint_off UNUSEDSIGNAL */
     input dy_job_t      job_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -33,6 +33,7 @@ module dy_fetch_ar
     // AR channel
     output logic           ar_valid_o,
     input  logic           ar_ready_i,
+    output dy_tag_t        ar_id_o,
     output dy_addr_t       ar_addr_o,
     output logic     [2:0] ar_len_o,
 
@@ -208,6 +209,7 @@ module dy_fetch_ar
   dy_addr_t              qp_addr_q;
 
   logic                  ar_valid_q;
+  dy_tag_t               ar_id_q;
   dy_addr_t              ar_addr_q;
   logic            [2:0] ar_len_q;
 
@@ -334,10 +336,12 @@ module dy_fetch_ar
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ar_valid_q <= 1'b0;
+      ar_id_q    <= '0;
       ar_addr_q  <= '0;
       ar_len_q   <= '0;
     end else if (issue) begin
       ar_valid_q <= 1'b1;
+      ar_id_q    <= job_i.job_tag;
       ar_addr_q  <= burst.addr;
       ar_len_q   <= burst.len;
     end else if (ar_ready_i) begin
@@ -346,6 +350,7 @@ module dy_fetch_ar
   end
 
   assign ar_valid_o = ar_valid_q;
+  assign ar_id_o    = ar_id_q;
   assign ar_addr_o  = ar_addr_q;
   assign ar_len_o   = ar_len_q;
 

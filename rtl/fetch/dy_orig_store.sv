@@ -81,19 +81,18 @@ module dy_orig_store
   function automatic logic [7:0] md_word_addr(dy_plane_e plane, logic [2:0] blk_x,
                                               logic [3:0] blk_y);
     case (plane)
-      PlaneY:  return {1'b0, blk_y, blk_x};
-      PlaneCb: return 8'd128 + {3'b000, blk_y[2:0], blk_x[1:0]};
-      default: return 8'd160 + {3'b000, blk_y[2:0], blk_x[1:0]};
+      PlaneY:  md_word_addr = {1'b0, blk_y, blk_x};
+      PlaneCb: md_word_addr = 8'd128 + {3'b000, blk_y[2:0], blk_x[1:0]};
+      default: md_word_addr = 8'd160 + {3'b000, blk_y[2:0], blk_x[1:0]};
     endcase
   endfunction
 
   // Zero every sample of the word that lies outside the picture
   function automatic word_t md_mask(word_t word, dy_plane_e plane, logic [2:0] blk_x,
                                     logic [3:0] blk_y, logic [3:0] width8, logic [3:0] height8);
-    word_t masked;
-    logic  row_in;
-    logic  left_in;
-    logic  right_in;
+    logic row_in;
+    logic left_in;
+    logic right_in;
     if (plane == PlaneY) begin
       row_in   = ({1'b0, blk_y} < {height8, 1'b0});
       left_in  = ({1'b0, blk_x} < width8);
@@ -103,29 +102,28 @@ module dy_orig_store
       left_in  = ({blk_x, 1'b0} < width8);
       right_in = ({blk_x, 1'b1} < width8);
     end
-    masked = word;
+    md_mask = word;
     for (int r = 0; r < 4; r++) begin
       for (int c = 0; c < 8; c++) begin
         if (!row_in || ((c < 4) ? !left_in : !right_in)) begin
-          masked[(r*8+c)*Cfg.BitDepth+:Cfg.BitDepth] = '0;
+          md_mask[(r*8+c)*Cfg.BitDepth+:Cfg.BitDepth] = '0;
         end
       end
     end
-    return masked;
   endfunction
 
   // Block inside the region, with x4 and y4 taken modulo the region size
   function automatic logic [6:0] rdo_block(dy_plane_e plane, logic [2:0] x4, logic [2:0] y4);
     case (plane)
-      PlaneY:  return {1'b0, y4, x4};
-      PlaneCb: return 7'd64 + {3'b000, y4[1:0], x4[1:0]};
-      default: return 7'd80 + {3'b000, y4[1:0], x4[1:0]};
+      PlaneY:  rdo_block = {1'b0, y4, x4};
+      PlaneCb: rdo_block = 7'd64 + {3'b000, y4[1:0], x4[1:0]};
+      default: rdo_block = 7'd80 + {3'b000, y4[1:0], x4[1:0]};
     endcase
   endfunction
 
   function automatic rdo_addr_t rdo_slot_base(dy_tile_t tile, logic slot);
-    return rdo_addr_t'(tile) * rdo_addr_t'(SlotsPerTile * RegionBlocks)
-         + (slot ? rdo_addr_t'(RegionBlocks) : rdo_addr_t'(0));
+    rdo_slot_base = rdo_addr_t'(tile) * rdo_addr_t'(SlotsPerTile * RegionBlocks)
+                  + (slot ? rdo_addr_t'(RegionBlocks) : rdo_addr_t'(0));
   endfunction
 
   // ===========================================================================

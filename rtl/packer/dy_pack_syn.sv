@@ -287,25 +287,23 @@ module dy_pack_syn
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic beat_t cu_beat(dy_blk_info_t b, logic [1:0] region, logic [3:0] index);
     /* verilator lint_on UNUSEDSIGNAL */
-    beat_t beat;
-    beat        = '0;
-    beat[2:0]   = {region[0], index[2], index[0]};
-    beat[5:3]   = {region[1], index[3], index[1]};
-    beat[7:6]   = b.log2_size_m3;
-    beat[8]     = b.part_nxn;
-    beat[12:9]  = b.part_nxn ? b.cbf_luma : {3'b000, b.cbf_luma[0]};
-    beat[13]    = b.cbf_cb;
-    beat[14]    = b.cbf_cr;
-    beat[17:15] = b.chroma_ipm;
-    beat[23:18] = b.chroma_mode;
+    cu_beat        = '0;
+    cu_beat[2:0]   = {region[0], index[2], index[0]};
+    cu_beat[5:3]   = {region[1], index[3], index[1]};
+    cu_beat[7:6]   = b.log2_size_m3;
+    cu_beat[8]     = b.part_nxn;
+    cu_beat[12:9]  = b.part_nxn ? b.cbf_luma : {3'b000, b.cbf_luma[0]};
+    cu_beat[13]    = b.cbf_cb;
+    cu_beat[14]    = b.cbf_cr;
+    cu_beat[17:15] = b.chroma_ipm;
+    cu_beat[23:18] = b.chroma_mode;
     for (int k = 0; k < 4; k++) begin
       if ((k == 0) || b.part_nxn) begin
-        beat[PuOffset+PuBits*k+:PuBits] = {
+        cu_beat[PuOffset+PuBits*k+:PuBits] = {
           2'b00, b.rem_mode[k], b.mpm_idx[k], b.mpm_flag[k], b.luma_mode[k]
         };
       end
     end
-    return beat;
   endfunction
 
   // ===========================================================================

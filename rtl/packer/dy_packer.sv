@@ -308,14 +308,12 @@ module dy_packer
   // hold one back without blocking the others, so the rule is only checked.
   function automatic logic lead_kept(row_count_t [NumTiles-1:0] rows, dy_ctu_coord_t ctu_y,
                                      logic [2:0] num_tiles);
-    logic kept;
-    kept = 1'b1;
+    lead_kept = 1'b1;
     for (int u = 0; u < NumTiles; u++) begin
       if ((3'(u) < num_tiles) && (32'(rows[u]) + 1 < 32'(ctu_y))) begin
-        kept = 1'b0;
+        lead_kept = 1'b0;
       end
     end
-    return kept;
   endfunction
 
   a_pending_bound :

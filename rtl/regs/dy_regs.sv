@@ -424,7 +424,7 @@ module dy_regs
   logic [RowBytesWidth-1:0] chroma_row_bytes;
 
   function automatic logic dim_ok(dy_pic_dim_t dim);
-    return (dim != '0) && (dim <= PicDimWidth'(MaxPicDim)) && (dim[2:0] == 3'b000);
+    dim_ok = (dim != '0) && (dim <= PicDimWidth'(MaxPicDim)) && (dim[2:0] == 3'b000);
   endfunction
 
   assign size_ok  = dim_ok(width_q) && dim_ok(height_q);

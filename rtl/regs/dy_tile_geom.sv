@@ -80,10 +80,10 @@ module dy_tile_geom
     logic [RecipWidth-1:0] scaled;
     scaled = RecipWidth'(value) * RecipThree;
     case (tiles)
-      3'd2:    return ctu_cnt_t'(value >> 1);
-      3'd3:    return ctu_cnt_t'(scaled >> RecipShift);
-      3'd4:    return ctu_cnt_t'(value >> 2);
-      default: return ctu_cnt_t'(value);
+      3'd2:    divide_by_tiles = ctu_cnt_t'(value >> 1);
+      3'd3:    divide_by_tiles = ctu_cnt_t'(scaled >> RecipShift);
+      3'd4:    divide_by_tiles = ctu_cnt_t'(value >> 2);
+      default: divide_by_tiles = ctu_cnt_t'(value);
     endcase
   endfunction
 
