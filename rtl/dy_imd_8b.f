@@ -1,8 +1,11 @@
 rtl/pkg/dy_pkg.sv
 rtl/rdo/dy_rdo_pkg.sv
 rtl/pruner/dy_prune_pkg.sv
+rtl/packer/dy_pack_pkg.sv
+rtl/common/dy_ram_pkg.sv
 rtl/common/dy_fifo.sv
 rtl/common/dy_ram_1r1w.sv
+rtl/common/dy_ram_row_mux.sv
 rtl/common/dy_ram_sp.sv
 rtl/common/dy_rst_sync.sv
 rtl/fetch/dy_fetch.sv
@@ -22,6 +25,7 @@ rtl/neighbor/dy_nbr_slot.sv
 rtl/neighbor/dy_nbr_subst.sv
 rtl/neighbor/dy_nbr_tile.sv
 rtl/neighbor/dy_neighbor.sv
+rtl/packer/dy_pack_out.sv
 rtl/packer/dy_pack_rec.sv
 rtl/packer/dy_pack_syn.sv
 rtl/packer/dy_packer.sv

@@ -21,76 +21,14 @@ module dy_ram_sp #(
   // ===========================================================================
 
 `ifdef SYNTHESIS
-  // Arrays up to this size are left to flops
-  localparam int unsigned FlopBits = 4096;
+  import dy_ram_pkg::*;
 
   localparam bit UseMacro = (Depth * Width > FlopBits);
-
-  // ===========================================================================
-  // ASAP7 SRAM macros
-  // ===========================================================================
-
-  // Shape table, footprints from the LEF in units of 0.01 um2
-  localparam int unsigned NumShapes = 7;
-  localparam int unsigned Shape256x256 = 0;
-  localparam int unsigned Shape64x256 = 1;
-  localparam int unsigned Shape256x128 = 2;
-  localparam int unsigned Shape256x64 = 3;
-  localparam int unsigned Shape128x64 = 4;
-  localparam int unsigned Shape256x32 = 5;
-  localparam int unsigned Shape2048x39 = 6;
-
-  localparam int unsigned ShapeDepth[NumShapes] = '{256, 64, 256, 256, 128, 256, 2048};
-  localparam int unsigned ShapeWidth[NumShapes] = '{256, 256, 128, 64, 64, 32, 39};
-  localparam int unsigned ShapeArea[NumShapes] = '{
-      279300,
-      155610,
-      140448,
-      70224,
-      36115,
-      35112,
-      338698
-  };
-
-  // Smallest footprint, ties to the shape with fewer macros
-  function automatic int unsigned tiled_count(int unsigned macro_depth, int unsigned macro_width);
-    int unsigned rows;
-    int unsigned cols;
-    rows = (Depth + macro_depth - 1) / macro_depth;
-    cols = (Width + macro_width - 1) / macro_width;
-    return rows * cols;
-  endfunction
-
-  function automatic int unsigned smallest_shape();
-    int unsigned best;
-    int unsigned best_count;
-    int unsigned best_area;
-    int unsigned count;
-    int unsigned area;
-    best       = 0;
-    best_count = tiled_count(ShapeDepth[0], ShapeWidth[0]);
-    best_area  = best_count * ShapeArea[0];
-    for (int unsigned shape = 1; shape < NumShapes; shape++) begin
-      count = tiled_count(ShapeDepth[shape], ShapeWidth[shape]);
-      area  = count * ShapeArea[shape];
-      if ((area < best_area) || ((area == best_area) && (count < best_count))) begin
-        best       = shape;
-        best_count = count;
-        best_area  = area;
-      end
-    end
-    return best;
-  endfunction
-
-  localparam int unsigned Shape = smallest_shape();
-  localparam int unsigned MacroDepth = ShapeDepth[Shape];
-  localparam int unsigned MacroWidth = ShapeWidth[Shape];
-  localparam int unsigned MacroAddrWidth = $clog2(MacroDepth);
-  localparam int unsigned Rows = (Depth + MacroDepth - 1) / MacroDepth;
-  localparam int unsigned Cols = (Width + MacroWidth - 1) / MacroWidth;
-  localparam int unsigned RowWidth = (Rows > 1) ? $clog2(Rows) : 1;
+  localparam dy_ram_tiling_t Tiling = ram_tiling(Depth, Width, 1'b0);
+  localparam int unsigned MacroWidth = Tiling.macro_width;
+  localparam int unsigned MacroAddrWidth = Tiling.macro_addr_width;
+  localparam int unsigned RowWidth = Tiling.row_width;
   localparam int unsigned FullAddrWidth = RowWidth + MacroAddrWidth;
-  localparam int unsigned PadWidth = Cols * MacroWidth - Width;
 `else
   localparam bit UseMacro = 1'b0;
 `endif
@@ -98,13 +36,15 @@ module dy_ram_sp #(
   if (UseMacro) begin : g_macro
 `ifdef SYNTHESIS
 
-    logic [  FullAddrWidth-1:0]                      addr_full;
-    logic [ MacroAddrWidth-1:0]                      macro_addr;
-    logic [       RowWidth-1:0]                      row_sel;
-    logic [       RowWidth-1:0]                      rrow_q;
-    logic [Cols*MacroWidth-1:0]                      wdata_pad;
-    logic [           Rows-1:0][Cols*MacroWidth-1:0] rdata_macro;
-    logic [Cols*MacroWidth-1:0]                      rdata_pad;
+    // =========================================================================
+    // ASAP7 SRAM macros
+    // =========================================================================
+
+    logic [         FullAddrWidth-1:0]                             addr_full;
+    logic [        MacroAddrWidth-1:0]                             macro_addr;
+    logic [              RowWidth-1:0]                             row_sel;
+    logic [Tiling.cols*MacroWidth-1:0]                             wdata_pad;
+    logic [           Tiling.rows-1:0][Tiling.cols*MacroWidth-1:0] rdata_macro;
 
     // Address split
     always_comb begin
@@ -118,13 +58,13 @@ module dy_ram_sp #(
     assign row_sel    = addr_full[FullAddrWidth-1:MacroAddrWidth];
 
     // Macro array
-    for (genvar row = 0; row < Rows; row++) begin : g_row
+    for (genvar row = 0; row < Tiling.rows; row++) begin : g_row
       logic row_ce;
 
       assign row_ce = req_i && (row_sel == RowWidth'(row));
 
-      for (genvar col = 0; col < Cols; col++) begin : g_col
-        if (Shape == Shape256x256) begin : g_256x256
+      for (genvar col = 0; col < Tiling.cols; col++) begin : g_col
+        if (Tiling.shape == Shape256x256) begin : g_256x256
           fakeram7_256x256 u_macro (
               .clk    (clk_i),
               .ce_in  (row_ce),
@@ -133,7 +73,7 @@ module dy_ram_sp #(
               .wd_in  (wdata_pad[col*MacroWidth+:MacroWidth]),
               .rd_out (rdata_macro[row][col*MacroWidth+:MacroWidth])
           );
-        end else if (Shape == Shape64x256) begin : g_64x256
+        end else if (Tiling.shape == Shape64x256) begin : g_64x256
           fakeram7_64x256 u_macro (
               .clk    (clk_i),
               .ce_in  (row_ce),
@@ -142,7 +82,7 @@ module dy_ram_sp #(
               .wd_in  (wdata_pad[col*MacroWidth+:MacroWidth]),
               .rd_out (rdata_macro[row][col*MacroWidth+:MacroWidth])
           );
-        end else if (Shape == Shape256x128) begin : g_256x128
+        end else if (Tiling.shape == Shape256x128) begin : g_256x128
           fakeram_256x128 u_macro (
               .clk    (clk_i),
               .ce_in  (row_ce),
@@ -151,7 +91,7 @@ module dy_ram_sp #(
               .wd_in  (wdata_pad[col*MacroWidth+:MacroWidth]),
               .rd_out (rdata_macro[row][col*MacroWidth+:MacroWidth])
           );
-        end else if (Shape == Shape256x64) begin : g_256x64
+        end else if (Tiling.shape == Shape256x64) begin : g_256x64
           fakeram_256x64 u_macro (
               .clk    (clk_i),
               .ce_in  (row_ce),
@@ -160,7 +100,7 @@ module dy_ram_sp #(
               .wd_in  (wdata_pad[col*MacroWidth+:MacroWidth]),
               .rd_out (rdata_macro[row][col*MacroWidth+:MacroWidth])
           );
-        end else if (Shape == Shape128x64) begin : g_128x64
+        end else if (Tiling.shape == Shape128x64) begin : g_128x64
           fakeram7_128x64 u_macro (
               .clk    (clk_i),
               .ce_in  (row_ce),
@@ -169,7 +109,7 @@ module dy_ram_sp #(
               .wd_in  (wdata_pad[col*MacroWidth+:MacroWidth]),
               .rd_out (rdata_macro[row][col*MacroWidth+:MacroWidth])
           );
-        end else if (Shape == Shape256x32) begin : g_256x32
+        end else if (Tiling.shape == Shape256x32) begin : g_256x32
           fakeram7_256x32 u_macro (
               .clk    (clk_i),
               .ce_in  (row_ce),
@@ -178,7 +118,7 @@ module dy_ram_sp #(
               .wd_in  (wdata_pad[col*MacroWidth+:MacroWidth]),
               .rd_out (rdata_macro[row][col*MacroWidth+:MacroWidth])
           );
-        end else if (Shape == Shape2048x39) begin : g_2048x39
+        end else if (Tiling.shape == Shape2048x39) begin : g_2048x39
           fakeram7_2048x39 u_macro (
               .clk    (clk_i),
               .ce_in  (row_ce),
@@ -191,25 +131,19 @@ module dy_ram_sp #(
       end
     end
 
-    // Read row select
-    // The select has no reset because the wrapper has no reset port. It is
-    // unknown only until the first read, like the read data itself.
-    always_ff @(posedge clk_i) begin
-      if (req_i && !we_i) begin
-        rrow_q <= row_sel;
-      end
-    end
-
-    // Read mux
-    // Only the addressed row is enabled, and a macro holds its output through
-    // idle and write cycles, so the selected row still shows the last read.
-    assign rdata_pad = rdata_macro[rrow_q];
-    assign rdata_o   = rdata_pad[Width-1:0];
-
-    if (PadWidth > 0) begin : g_pad
-      logic unused_pad;
-      assign unused_pad = ^rdata_pad[Cols*MacroWidth-1:Width];
-    end
+    // A macro also holds its output through write cycles
+    dy_ram_row_mux #(
+        .Rows    (Tiling.rows),
+        .RowWidth(RowWidth),
+        .RowBits (Tiling.cols * MacroWidth),
+        .Width   (Width)
+    ) u_row_mux (
+        .clk_i        (clk_i),
+        .read_i       (req_i && !we_i),
+        .row_i        (row_sel),
+        .macro_rdata_i(rdata_macro),
+        .rdata_o      (rdata_o)
+    );
 
 `endif
   end else begin : g_flop

@@ -4,6 +4,7 @@
 
 module dy_pack_rec
   import dy_pkg::*;
+  import dy_pack_pkg::*;
 #(
     parameter dy_cfg_t Cfg        = DyCfg10bit,
     parameter type     axis_req_t = dy_axis_req_t,
@@ -57,21 +58,12 @@ module dy_pack_rec
   localparam int unsigned RemWidth       = 6;  // 0 to 32
   // verilog_format: on
 
-  typedef logic [StreamWidth-1:0] beat_t;
+  typedef dy_pack_beat_t beat_t;
   typedef logic [BeatCntWidth-1:0] beat_cnt_t;
   typedef logic [RemWidth-1:0] rem_t;
 
   typedef struct packed {
-    dy_tile_t             tile;
-    logic                 buffer;
-    dy_ctu_coord_t        ctu_x;
-    dy_ctu_coord_t        ctu_y;
-    dy_qp_t               qp;
-    logic [1:0]           region;
-    logic                 first;
-    logic                 last;
-    logic                 split32;
-    logic [3:0]           split16;
+    dy_pack_entry_t       head;
     logic [NumBlocks-1:0] in_pic;
     logic [NumBlocks-1:0] origin;
     logic [NumBlocks-1:0] coded;
@@ -89,13 +81,6 @@ module dy_pack_rec
     BeatSamples = 2'd2
   } beat_e;
 
-  typedef struct packed {
-    beat_t    data;
-    logic     last;
-    dy_tile_t dest;
-    logic     first;
-  } out_beat_t;
-
   // ===========================================================================
   // Region queue
   // ===========================================================================
@@ -105,23 +90,13 @@ module dy_pack_rec
   /* verilator lint_off UNUSEDSIGNAL */
   logic [$clog2(QueueDepth+1)-1:0] queue_count;
   /* verilator lint_on UNUSEDSIGNAL */
-  entry_t entry;
+  entry_t queued;
+  dy_pack_entry_t entry;
   logic entry_valid;
   logic entry_pop;
 
   always_comb begin
-    entry_in.tile    = region_i.tile;
-    entry_in.buffer  = region_i.buffer;
-    entry_in.ctu_x   = region_i.ctu_x;
-    entry_in.ctu_y   = region_i.ctu_y;
-    entry_in.qp      = region_i.qp;
-    entry_in.region  = region_i.region;
-    entry_in.first   = region_i.first;
-    entry_in.last    = region_i.last;
-    entry_in.split32 = region_i.split32;
-    for (int k = 0; k < 4; k++) begin
-      entry_in.split16[k] = region_i.split16[k] && region_i.blk[4*k].in_pic;
-    end
+    entry_in.head = pack_entry(region_i);
     for (int k = 0; k < NumBlocks; k++) begin
       entry_in.in_pic[k] = region_i.blk[k].in_pic;
       entry_in.origin[k] = region_i.blk[k].in_pic && region_i.blk[k].cu_origin;
@@ -142,9 +117,11 @@ module dy_pack_rec
       .in_data_i  (entry_in),
       .out_valid_o(entry_valid),
       .out_ready_i(entry_pop),
-      .out_data_o (entry),
+      .out_data_o (queued),
       .count_o    (queue_count)
   );
+
+  assign entry = queued.head;
 
   // ===========================================================================
   // Decoder QpY
@@ -166,9 +143,9 @@ module dy_pack_rec
     logic running;
     running = seen_before;
     for (int k = 0; k < NumBlocks; k++) begin
-      running       = running || (entry.origin[k] && entry.coded[k]);
+      running       = running || (queued.origin[k] && queued.coded[k]);
       coded_upto[k] = running;
-      if (!entry.in_pic[k]) begin
+      if (!queued.in_pic[k]) begin
         block_qpy[k] = '0;
       end else if (coded_upto[k]) begin
         block_qpy[k] = entry.qp;
@@ -212,7 +189,6 @@ module dy_pack_rec
   rem_t                                  stage_rem_w_q;
   rem_t                                  stage_rem_h_q;
 
-  logic      [   $clog2(OutDepth+1)-1:0] out_count;
 
   // A CTU header goes out only before the CTU's first region
   assign state = ((state_q == StCtuHeader) && !entry.first) ? StRegionHeader : state_q;
@@ -223,7 +199,6 @@ module dy_pack_rec
   assign plane_last   = luma ? (beat_q == beat_cnt_t'((1 << (LumaLog2 - BeatLog2)) - 1)) :
                                (beat_q == beat_cnt_t'((1 << (ChromaLog2 - BeatLog2)) - 1));
   assign need_read = (state == StSamples) && (col[3:0] == 4'd0);
-  assign credit = (32'(out_count) + 32'(stage_valid_q)) < OutDepth;
 
   always_comb begin
     issue      = 1'b0;
@@ -321,8 +296,8 @@ module dy_pack_rec
   // Headers and picture edge
   // ===========================================================================
 
-  beat_t                 ctu_header;
-  beat_t                 region_header;
+  beat_t                 ctu_beat;
+  beat_t                 region_beat;
   logic  [PicDimWidth:0] region_x;
   logic  [PicDimWidth:0] region_y;
   logic  [PicDimWidth:0] left_w;
@@ -330,23 +305,12 @@ module dy_pack_rec
   rem_t                  rem_w;
   rem_t                  rem_h;
 
-  always_comb begin
-    ctu_header        = '0;
-    ctu_header[3:0]   = job_tag_i;
-    ctu_header[9:4]   = entry.ctu_x;
-    ctu_header[15:10] = entry.ctu_y;
-    ctu_header[17:16] = entry.tile;
-    ctu_header[24:18] = entry.qp;
-    ctu_header[25]    = 1'b1;
-  end
+  assign ctu_beat = ctu_header(job_tag_i, entry);
 
   always_comb begin
-    region_header      = '0;
-    region_header[1:0] = entry.region;
-    region_header[2]   = entry.split32;
-    region_header[6:3] = entry.split16;
+    region_beat = region_header(entry);
     for (int k = 0; k < NumBlocks; k++) begin
-      region_header[QpyPos+QpWidth*k+:QpWidth] = block_qpy[k];
+      region_beat[QpyPos+QpWidth*k+:QpWidth] = block_qpy[k];
     end
   end
 
@@ -394,7 +358,7 @@ module dy_pack_rec
         stage_last_q   <= issue_end && entry.last;
         stage_end_q    <= issue_end;
         stage_kind_q   <= issue_kind;
-        stage_header_q <= (issue_kind == BeatCtu) ? ctu_header : region_header;
+        stage_header_q <= (issue_kind == BeatCtu) ? ctu_beat : region_beat;
         stage_tile_q   <= entry.tile;
         stage_plane_q  <= plane_q;
         stage_row_q    <= row;
@@ -431,65 +395,34 @@ module dy_pack_rec
   // Output
   // ===========================================================================
 
-  out_beat_t out_in;
-  out_beat_t out_head;
-  logic      out_valid;
-  logic      out_ready;
-
-  assign out_in.data  = (stage_kind_q == BeatSamples) ? sample_beat : stage_header_q;
-  assign out_in.last  = stage_last_q;
-  assign out_in.dest  = stage_tile_q;
-  assign out_in.first = (stage_kind_q == BeatCtu);
-
-  dy_fifo #(
-      .data_t(out_beat_t),
-      .Depth (OutDepth)
-  ) u_out_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (stage_valid_q),
-      .in_ready_o (out_ready),
-      .in_data_i  (out_in),
-      .out_valid_o(out_valid),
-      .out_ready_i(rec_rsp_i.tready),
-      .out_data_o (out_head),
-      .count_o    (out_count)
+  dy_pack_out #(
+      .axis_req_t(axis_req_t),
+      .axis_rsp_t(axis_rsp_t),
+      .Depth     (OutDepth)
+  ) u_out (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .beat_valid_i(stage_valid_q),
+      .beat_data_i ((stage_kind_q == BeatSamples) ? sample_beat : stage_header_q),
+      .beat_last_i (stage_last_q),
+      .beat_dest_i (stage_tile_q),
+      .beat_first_i(stage_kind_q == BeatCtu),
+      .credit_o    (credit),
+      .req_o       (rec_req_o),
+      .rsp_i       (rec_rsp_i)
   );
-
-  always_comb begin
-    rec_req_o        = '0;
-    rec_req_o.tdata  = out_head.data;
-    rec_req_o.tlast  = out_head.last;
-    rec_req_o.tdest  = out_head.dest;
-    rec_req_o.tuser  = out_head.first;
-    rec_req_o.tvalid = out_valid;
-  end
 
   // The region store is no longer read once the last beat is formed
   assign done_o = stage_valid_q && stage_end_q;
 
 `ifndef SYNTHESIS
-  a_out_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) stage_valid_q |-> out_ready);
   a_read_wanted :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_grant_i |-> rd_want_o);
   a_first_ctu :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                                    issue && (issue_kind == BeatCtu) |-> entry.first);
   a_region_pic :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) entry_valid |-> entry.in_pic[0]);
-  a_tvalid_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                                   rec_req_o.tvalid && !rec_rsp_i.tready |=>
-                                   rec_req_o.tvalid && $stable(
-      rec_req_o.tdata
-  ) && $stable(
-      rec_req_o.tlast
-  ) && $stable(
-      rec_req_o.tdest
-  ) && $stable(
-      rec_req_o.tuser
-  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) entry_valid |-> queued.in_pic[0]);
 `endif
 
 endmodule

@@ -4,6 +4,7 @@
 
 module dy_pack_syn
   import dy_pkg::*;
+  import dy_pack_pkg::*;
 #(
     parameter type axis_req_t = dy_axis_req_t,
     parameter type axis_rsp_t = dy_axis_rsp_t
@@ -53,22 +54,9 @@ module dy_pack_syn
   localparam int unsigned GroupBits  = $bits(dy_blk_info_t) * GroupBlks;
   // verilog_format: on
 
-  typedef logic [StreamWidth-1:0] beat_t;
+  typedef dy_pack_beat_t beat_t;
   typedef dy_blk_info_t [NumBlocks-1:0] blk_set_t;
   typedef logic [$clog2(NumGroups)-1:0] group_t;
-
-  typedef struct packed {
-    dy_tile_t      tile;
-    logic          buffer;
-    dy_ctu_coord_t ctu_x;
-    dy_ctu_coord_t ctu_y;
-    dy_qp_t        qp;
-    logic [1:0]    region;
-    logic          first;
-    logic          last;
-    logic          split32;
-    logic [3:0]    split16;
-  } entry_t;
 
   typedef enum logic [2:0] {
     StIdle   = 3'd0,
@@ -86,19 +74,12 @@ module dy_pack_syn
     BeatCoefHi = 3'd4
   } beat_e;
 
-  typedef struct packed {
-    beat_t    data;
-    logic     last;
-    dy_tile_t dest;
-    logic     first;
-  } out_beat_t;
-
   // ===========================================================================
   // Region queue and block store
   // ===========================================================================
 
-  entry_t entry_in;
-  entry_t entry;
+  dy_pack_entry_t entry_in;
+  dy_pack_entry_t entry;
   logic entry_valid;
   logic entry_pop;
   logic queue_ready;
@@ -107,23 +88,10 @@ module dy_pack_syn
   logic [$clog2(QueueDepth+1)-1:0] queue_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  always_comb begin
-    entry_in.tile    = region_i.tile;
-    entry_in.buffer  = region_i.buffer;
-    entry_in.ctu_x   = region_i.ctu_x;
-    entry_in.ctu_y   = region_i.ctu_y;
-    entry_in.qp      = region_i.qp;
-    entry_in.region  = region_i.region;
-    entry_in.first   = region_i.first;
-    entry_in.last    = region_i.last;
-    entry_in.split32 = region_i.split32;
-    for (int k = 0; k < 4; k++) begin
-      entry_in.split16[k] = region_i.split16[k] && region_i.blk[4*k].in_pic;
-    end
-  end
+  assign entry_in = pack_entry(region_i);
 
   dy_fifo #(
-      .data_t(entry_t),
+      .data_t(dy_pack_entry_t),
       .Depth (QueueDepth)
   ) u_queue (
       .clk_i      (clk_i),
@@ -263,25 +231,11 @@ module dy_pack_syn
   // Beat contents
   // ===========================================================================
 
-  beat_t ctu_header;
-  beat_t region_header;
+  beat_t ctu_beat;
+  beat_t region_beat;
 
-  always_comb begin
-    ctu_header        = '0;
-    ctu_header[3:0]   = job_tag_i;
-    ctu_header[9:4]   = entry.ctu_x;
-    ctu_header[15:10] = entry.ctu_y;
-    ctu_header[17:16] = entry.tile;
-    ctu_header[24:18] = entry.qp;
-    ctu_header[25]    = 1'b1;
-  end
-
-  always_comb begin
-    region_header      = '0;
-    region_header[1:0] = entry.region;
-    region_header[2]   = entry.split32;
-    region_header[6:3] = entry.split16;
-  end
+  assign ctu_beat    = ctu_header(job_tag_i, entry);
+  assign region_beat = region_header(entry);
 
   // The position flags of the block are checked before a CU beat is issued
   /* verilator lint_off UNUSEDSIGNAL */
@@ -310,21 +264,19 @@ module dy_pack_syn
   // Beat issue
   // ===========================================================================
 
-  logic                              credit;
-  logic                              emit;
-  beat_e                             emit_kind;
-  logic                              emit_end;
-  logic                              tu_last_read;
-  logic     [$clog2(OutDepth+1)-1:0] out_count;
+  logic     credit;
+  logic     emit;
+  beat_e    emit_kind;
+  logic     emit_end;
+  logic     tu_last_read;
 
-  logic                              stage_valid_q;
-  beat_e                             stage_kind_q;
-  dy_tile_t                          stage_tile_q;
-  logic                              stage_end_q;
-  logic                              stage_last_q;
-  beat_t                             stage_beat_q;
+  logic     stage_valid_q;
+  beat_e    stage_kind_q;
+  dy_tile_t stage_tile_q;
+  logic     stage_end_q;
+  logic     stage_last_q;
+  beat_t    stage_beat_q;
 
-  assign credit       = (32'(out_count) + 32'(stage_valid_q)) < OutDepth;
   assign tu_last_read = (read_q == reads_m1);
   assign load_start   = (state_q == StIdle) && entry_valid;
   assign loaded       = !load_busy_q && !fill_q;
@@ -485,8 +437,8 @@ module dy_pack_syn
         stage_end_q  <= emit_end;
         stage_last_q <= emit_end && entry.last;
         case (emit_kind)
-          BeatCtu:    stage_beat_q <= ctu_header;
-          BeatRegion: stage_beat_q <= region_header;
+          BeatCtu:    stage_beat_q <= ctu_beat;
+          BeatRegion: stage_beat_q <= region_beat;
           default:    stage_beat_q <= cu_beat(blk, entry.region, blk_q);
         endcase
       end
@@ -514,43 +466,24 @@ module dy_pack_syn
   // Output
   // ===========================================================================
 
-  out_beat_t out_in;
-  out_beat_t out_head;
-  logic      out_valid;
-  logic      out_ready;
-
-  assign out_in.data  = stage_data;
-  assign out_in.last  = stage_last_q;
-  assign out_in.dest  = stage_tile_q;
-  assign out_in.first = (stage_kind_q == BeatCtu);
-
-  dy_fifo #(
-      .data_t(out_beat_t),
-      .Depth (OutDepth)
-  ) u_out_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (stage_valid_q),
-      .in_ready_o (out_ready),
-      .in_data_i  (out_in),
-      .out_valid_o(out_valid),
-      .out_ready_i(syn_rsp_i.tready),
-      .out_data_o (out_head),
-      .count_o    (out_count)
+  dy_pack_out #(
+      .axis_req_t(axis_req_t),
+      .axis_rsp_t(axis_rsp_t),
+      .Depth     (OutDepth)
+  ) u_out (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .beat_valid_i(stage_valid_q),
+      .beat_data_i (stage_data),
+      .beat_last_i (stage_last_q),
+      .beat_dest_i (stage_tile_q),
+      .beat_first_i(stage_kind_q == BeatCtu),
+      .credit_o    (credit),
+      .req_o       (syn_req_o),
+      .rsp_i       (syn_rsp_i)
   );
 
-  always_comb begin
-    syn_req_o        = '0;
-    syn_req_o.tdata  = out_head.data;
-    syn_req_o.tlast  = out_head.last;
-    syn_req_o.tdest  = out_head.dest;
-    syn_req_o.tuser  = out_head.first;
-    syn_req_o.tvalid = out_valid;
-  end
-
 `ifndef SYNTHESIS
-  a_out_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) stage_valid_q |-> out_ready);
   a_read_wanted :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_grant_i |-> rd_want_o);
   a_region_ends :
@@ -573,18 +506,6 @@ module dy_pack_syn
   assert property (@(posedge clk_i) disable iff (!rst_ni) region_fire_i |-> region_ready_o);
   a_load_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) load_start |-> !load_busy_q && !fill_q);
-  a_tvalid_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                                   syn_req_o.tvalid && !syn_rsp_i.tready |=>
-                                   syn_req_o.tvalid && $stable(
-      syn_req_o.tdata
-  ) && $stable(
-      syn_req_o.tlast
-  ) && $stable(
-      syn_req_o.tdest
-  ) && $stable(
-      syn_req_o.tuser
-  ));
 `endif
 
 endmodule
