@@ -30,9 +30,24 @@ Port                               Dir     Description
 ``irq_error_o``                    out     level interrupt, job error
 =================================  ======  ======================================
 
-The stream structs carry TDATA (128 bits), TLAST, TDEST (2 bits, tile index),
-TUSER (1 bit, first beat of a packet) and TVALID, and the response carries
-TREADY.
+The structs carry the signals of the following table, in the order of their
+declaration in ``dy_pkg``.
+
+=================  ===========================================================
+Struct             Signals
+=================  ===========================================================
+``dy_apb_req_t``   PADDR (12 bits), PPROT, PSEL, PENABLE, PWRITE, PWDATA (32
+                   bits), PSTRB
+``dy_apb_rsp_t``   PREADY, PRDATA (32 bits), PSLVERR
+``dy_axi_req_t``   AR channel (ARID of 4 bits, ARADDR of 40 bits, ARLEN,
+                   ARSIZE, ARBURST, ARLOCK, ARCACHE, ARPROT, ARQOS), ARVALID,
+                   RREADY
+``dy_axi_rsp_t``   ARREADY, R channel (RID of 4 bits, RDATA of 128 bits, RRESP,
+                   RLAST), RVALID
+``dy_axis_req_t``  TDATA (128 bits), TLAST, TDEST (2 bits, tile index), TUSER
+                   (1 bit, first beat of a packet), TVALID
+``dy_axis_rsp_t``  TREADY
+=================  ===========================================================
 
 Each variant is built from one configuration struct, ``dy_cfg_t``, whose
 fields are listed in the following table. Every other size of the block is
@@ -54,9 +69,10 @@ Field               8-bit variant  10-bit variant  Meaning
 ----------------
 
 Registers are 32 bits wide at word addresses. PREADY is asserted in the
-cycle after the access phase begins, so every access takes two cycles. PSTRB
-is ignored and every write is a full-word write. Reads are always served.
-Fields not listed read as zero.
+second cycle of the access phase, so every transfer has one wait state.
+PSTRB and PPROT are ignored, and every write is a full-word write. Reads are
+served whether BUSY is high or low. Fields not listed read as zero, and a
+write to an RO register has no effect and returns no error.
 
 3.2 Register map
 ----------------
@@ -326,6 +342,9 @@ Case                                        Outcome
 ==========================================  =====================================
 APB configuration write while BUSY          no effect, PSLVERR
 START written while BUSY                    ignored, ERROR_STATUS.START_BUSY set
+START written in the cycle the job ends     ignored as while BUSY, START_BUSY set
+W1C of an IRQ_STATUS or ERROR_STATUS bit    the bit stays set
+in the cycle an event sets it
 AXI read data of another RID                dropped, RREADY stays high
 Records of different tiles on one stream    interleaved at region boundaries only,
                                             order between tiles is free

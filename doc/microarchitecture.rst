@@ -203,8 +203,14 @@ In each ``dy_prune_modes_t``, ``mode[0]`` is P0 and ``mode[1]`` is P1, and
 
 The fetch gives the quadtree a CTU as valid only when its MD store half is full
 and ``ctu_ready_o`` of its tile is high, and a CTU release goes to both. Both
-turn to the tile's next CTU in the cycle after the release, so a released CTU
-is never shown as valid again.
+turn to the tile's next CTU in the cycle after the release. CTU valid is a
+register, so it is low in that cycle and rises one cycle after the next CTU is
+full and pruned, and a released CTU is never shown as valid again.
+
+The claim also leaves the fetch from registers. It reaches the pruner one
+cycle after the MD store half is reserved and before the first burst of the
+CTU is on AR. The fetch claims again only after every burst of the CTU has
+been issued, so the pruner's ready already shows the claim by then.
 
 3 Flow of one PU
 ================
@@ -420,7 +426,11 @@ their 40 beats in 40 consecutive cycles.
 
 Arrays over 4,096 bits sit behind ``dy_ram_sp`` (single port) or
 ``dy_ram_1r1w`` (one read and one write port), whose simulation models are
-plain arrays and whose synthesis mapping uses the ASAP7 fakeram macros.
+plain arrays and whose synthesis mapping uses the ASAP7 fakeram macros. Both
+wrappers take the shape table and the tiling of ``dy_ram_pkg``, which picks,
+among the macros of the wrapper's port kind, the shape with the smallest total
+footprint, and on a tie the one with fewer macros. A read selects the row of
+macros with ``dy_ram_row_mux``.
 
 The following table lists the stores of the mode pruner.
 
