@@ -8,6 +8,10 @@
 SYNTH_VARIANT ?= 10b
 SYNTH_UNITS   ?= dy_regs dy_fetch dy_pruner dy_neighbor dy_pred dy_rdo dy_quadtree dy_sched dy_packer
 SYNTH_PARTS   ?= dy_rdo_xform_fwd32 dy_rdo_xform_inv32 dy_rdo_xform_fwd8 dy_rdo_xform_inv8 \
+                 dy_rdo_quant dy_rdo_rate_small dy_rdo_rate_large \
+                 dy_rdo_load_small dy_rdo_col_small dy_rdo_out_small \
+                 dy_rdo_load_large dy_rdo_col_large dy_rdo_out_large \
+                 dy_rdo_lane_small_own dy_rdo_lane_large_own dy_rdo_own \
                  dy_rdo_lane_small dy_rdo_lane_large
 SYNTH_RUNS    ?= $(SYNTH_UNITS) $(SYNTH_PARTS) dy_imd_$(SYNTH_VARIANT)
 SYNTH_TIMEOUT ?= 2400
@@ -40,6 +44,40 @@ synth_module_dy_rdo_xform_fwd8   = dy_rdo_xform
 synth_params_dy_rdo_xform_fwd8   = MaxLog2n 3 Inverse 0
 synth_module_dy_rdo_xform_inv8   = dy_rdo_xform
 synth_params_dy_rdo_xform_inv8   = MaxLog2n 3 Inverse 1
+
+# Stages of each lane with the lane's parameters: the row transform and load
+# (load), the column transforms, quantization and rate (col), and the inverse
+# row transform and results (out). Quantization and rate also run alone.
+synth_module_dy_rdo_rate_small   = dy_rdo_rate
+synth_params_dy_rdo_rate_small   = Slots 16
+synth_module_dy_rdo_rate_large   = dy_rdo_rate
+synth_params_dy_rdo_rate_large   = Slots 3
+synth_module_dy_rdo_load_small   = dy_rdo_load
+synth_params_dy_rdo_load_small   = MaxLog2n 3 PredDepth 96 SideDepth 80 T1Slots 8
+synth_module_dy_rdo_load_large   = dy_rdo_load
+synth_params_dy_rdo_load_large   = MaxLog2n 5 PredDepth 448 SideDepth 320 T1Slots 3
+synth_module_dy_rdo_col_small    = dy_rdo_col
+synth_params_dy_rdo_col_small    = MaxLog2n 3 T1Slots 8 T2Slots 16
+synth_module_dy_rdo_col_large    = dy_rdo_col
+synth_params_dy_rdo_col_large    = MaxLog2n 5 T1Slots 3 T2Slots 3
+synth_module_dy_rdo_out_small    = dy_rdo_out
+synth_params_dy_rdo_out_small    = MaxLog2n 3 SideDepth 80 T2Slots 16 NumEntries 16 PlanDepth 11
+synth_module_dy_rdo_out_large    = dy_rdo_out
+synth_params_dy_rdo_out_large    = MaxLog2n 5 SideDepth 320 T2Slots 3 NumEntries 8 PlanDepth 11
+
+# The lanes' and the datapath's own logic, with the stages, the 4x4 fast path
+# and the lanes as black boxes. Paths into a black box end untimed at its
+# pins, so the stage runs time the far side of each boundary.
+synth_module_dy_rdo_lane_small_own = dy_rdo_lane
+synth_params_dy_rdo_lane_small_own = LargeLane 0
+synth_blackboxes_dy_rdo_lane_small_own = dy_rdo_load dy_rdo_col dy_rdo_out dy_rdo_fast
+synth_module_dy_rdo_lane_large_own = dy_rdo_lane
+synth_params_dy_rdo_lane_large_own = LargeLane 1
+synth_blackboxes_dy_rdo_lane_large_own = dy_rdo_load dy_rdo_col dy_rdo_out dy_rdo_fast
+synth_module_dy_rdo_own          = dy_rdo
+synth_blackboxes_dy_rdo_own      = dy_rdo_lane
+
+# Each lane whole, with the fast path inside
 synth_module_dy_rdo_lane_small   = dy_rdo_lane
 synth_params_dy_rdo_lane_small   = LargeLane 0
 synth_hier_dy_rdo_lane_small     = 1
@@ -78,7 +116,7 @@ synth-%:
 	@test -n "$(FLOW_HOME)" || { printf '%-24s FAILED  FLOW_HOME is not set\n' $*; exit 1; }
 	SYNTH_VARIANT=$(SYNTH_VARIANT) SYNTH_TIMEOUT=$(SYNTH_TIMEOUT) SYNTH_MEMORY=$(SYNTH_MEMORY) \
 	SYNTH_PARAMS="$(synth_params_$*)" SYNTH_HIER=$(or $(synth_hier_$*),0) \
-	SYNTH_MEMORY_BITS=$(synth_memory_bits_$*) \
+	SYNTH_MEMORY_BITS=$(synth_memory_bits_$*) SYNTH_BLACKBOX_LIST="$(synth_blackboxes_$*)" \
 	  bash syn/synth_run.sh $* $(or $(synth_module_$*),$*) $(synth_scope_$*)
 
 # =============================================================================

@@ -32,6 +32,7 @@ flow_args=(
 )
 [ -n "${SYNTH_PARAMS:-}" ] && flow_args+=(VERILOG_TOP_PARAMS="$SYNTH_PARAMS")
 [ -n "${SYNTH_MEMORY_BITS:-}" ] && flow_args+=(SYNTH_MEMORY_MAX_BITS="$SYNTH_MEMORY_BITS")
+[ -n "${SYNTH_BLACKBOX_LIST:-}" ] && flow_args+=(SYNTH_BLACKBOXES="$SYNTH_BLACKBOX_LIST")
 
 fail() {
   printf '%-24s FAILED  %s\n' "$run" "$1" | tee "$summary"
