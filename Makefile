@@ -51,6 +51,7 @@ formal:
 
 include dv/tests.mk
 include syn/synth.mk
+include syn/pnr.mk
 
 clean:
 	rm -rf $(BUILD)

@@ -57,3 +57,14 @@ export CORNER             = WC
 export CORNERS            = WC BC
 export WC_LIB_FILES       = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES       = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# =============================================================================
+# Floorplan and layout
+# =============================================================================
+
+# A layout run sets CORE_UTILIZATION per unit on the flow's command line
+export CORE_UTILIZATION  ?= 40
+export CORE_ASPECT_RATIO  = 1
+export CORE_MARGIN        = 2
+export PLACE_DENSITY_LB_ADDON ?= 0.20
+export SKIP_LAST_GASP     = 1

@@ -1,0 +1,69 @@
+# =============================================================================
+# pnr.mk : layout of the units through the OpenROAD flow
+# =============================================================================
+
+PNR_UNITS ?= dy_regs dy_sched dy_packer dy_fetch
+PNR_DIR   := $(BUILD)/pnr
+
+pnr_utilization_dy_regs   = 30
+pnr_utilization_dy_sched  = 40
+pnr_utilization_dy_packer = 40
+pnr_utilization_dy_fetch  = 40
+
+.PHONY: pnr reset-check
+
+pnr:
+	@for unit in $(PNR_UNITS); do $(MAKE) --no-print-directory pnr-$$unit; done; \
+	  status=0; for unit in $(PNR_UNITS); do \
+	    bash syn/pnr_report.sh $(PNR_DIR)/$$unit $$unit || status=1; \
+	  done; exit $$status
+
+pnr-%:
+	@test -n "$(FLOW_HOME)" || { echo "pnr-$*: FLOW_HOME is not set"; exit 1; }
+	PNR_UTILIZATION=$(pnr_utilization_$*) bash syn/pnr_run.sh $*
+	bash syn/pnr_report.sh $(PNR_DIR)/$* $*
+
+# =============================================================================
+# Netlist reset check
+# =============================================================================
+
+# The synthesized netlist of a layout run is simulated in Icarus from X with
+# the ASAP7 cell models and the macro models. Inputs stay at X except the
+# listed control inputs, which are held low, and every listed control output
+# must be 0 or 1 on each of 32 cycles after reset. Bit ranges inside struct
+# ports follow the packed order of dy_pkg (apb_req_i[38:37] is psel and
+# penable, axi_rsp_i[0] is r_valid, the low bit of an AXI4-Stream request is
+# tvalid).
+RESET_NETLIST ?= 1_2_yosys.v
+RESET_CELLS    = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*.v)
+
+reset_zero_dy_regs    = apb_req_i[38:37] job_done_i pred_busy_i axi_error_i
+reset_check_dy_regs   = apb_rsp_o job_o geom_o weights_o thresh_o lambda_o start_o busy_o \
+                        irq_done_o irq_error_o
+reset_zero_dy_sched   = start_i req_valid_i open_fire_i open_done_i pass_ready_i
+reset_check_dy_sched  = grant_o pass_valid_o
+reset_zero_dy_packer  = start_i out_region_valid_i syn_rsp_i rec_rsp_i
+reset_check_dy_packer = out_region_ready_o region_free_valid_o region_rd_valid_o syn_req_o[0] \
+                        rec_req_o[0] rows_done_o job_done_o
+reset_zero_dy_fetch   = start_i axi_rsp_i[0] ctu_release_i prune_claim_ready_i prune_ready_i \
+                        orig_region_release_i md_req_valid_i rdo_orig_req_valid_i
+reset_check_dy_fetch  = axi_req_o[1:0] ctu_valid_o prune_claim_valid_o prune_wr_valid_o \
+                        prune_filled_o orig_region_ready_o orig_next_ready_o md_req_ready_o \
+                        md_rsp_valid_o axi_error_o
+
+reset-check: $(addprefix reset-check-,$(PNR_UNITS))
+
+reset-check-%:
+	@test -n "$(reset_check_$*)" || { echo "reset-check-$*: no control outputs listed"; exit 1; }
+	@test -n "$(RESET_CELLS)" || { echo "reset-check-$*: no ASAP7 cell models"; exit 1; }
+	@test -s $(PNR_DIR)/$*/results/asap7/$*/base/$(RESET_NETLIST) || \
+	  { echo "reset-check-$*: no netlist, run make pnr-$* first"; exit 1; }
+	rm -rf $(PNR_DIR)/$*/reset && mkdir -p $(PNR_DIR)/$*/reset
+	$(PYTHON) syn/reset_ports.py $(PNR_DIR)/$*/results/asap7/$*/base/$(RESET_NETLIST) $* \
+	  $(PNR_DIR)/$*/reset/dy_reset_check_ports.svh "$(reset_zero_$*)" "$(reset_check_$*)"
+	iverilog -g2012 -o $(PNR_DIR)/$*/reset/sim -s dy_reset_check_tb -I $(PNR_DIR)/$*/reset \
+	  syn/tb/dy_reset_check_tb.sv $(PNR_DIR)/$*/results/asap7/$*/base/$(RESET_NETLIST) \
+	  $(RESET_CELLS) syn/models/*.sv > $(PNR_DIR)/$*/reset/build.log 2>&1 || \
+	  { tail -20 $(PNR_DIR)/$*/reset/build.log; echo "reset-check-$*: FAIL, netlist does not compile"; exit 1; }
+	vvp -n $(PNR_DIR)/$*/reset/sim | tee $(PNR_DIR)/$*/reset/sim.log
+	@grep -q "reset check: PASS" $(PNR_DIR)/$*/reset/sim.log

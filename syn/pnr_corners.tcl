@@ -1,0 +1,60 @@
+# =============================================================================
+# pnr_corners.tcl : routed timing and size of a unit per corner
+# =============================================================================
+
+# Runs in the flow's environment (make run) after the finish step and
+# writes REPORTS_DIR/7_corners.rpt, which pnr_report.sh reads.
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 6_final.odb 6_final.sdc
+read_spef $::env(RESULTS_DIR)/6_final.spef
+set_propagated_clock [all_clocks]
+
+set report [open $::env(REPORTS_DIR)/7_corners.rpt w]
+
+# =============================================================================
+# Slack per corner
+# =============================================================================
+
+# Worst and total negative slack over every endpoint of the corner
+proc corner_slack {scene delay} {
+  set worst [find_timing_paths -path_delay $delay -scenes $scene \
+      -group_path_count 1 -endpoint_path_count 1 -sort_by_slack]
+  set failing [find_timing_paths -path_delay $delay -scenes $scene \
+      -group_path_count 1000000 -endpoint_path_count 1 -slack_max 0.0]
+  set total 0.0
+  foreach path_end $failing {
+    set total [expr {$total + [$path_end slack]}]
+  }
+  if {[llength $worst] == 0} {
+    return [list none 0.0 0]
+  }
+  return [list [format %.1f [sta::time_sta_ui [[lindex $worst 0] slack]]] \
+      [format %.1f [sta::time_sta_ui $total]] [llength $failing]]
+}
+
+foreach corner $::env(CORNERS) {
+  lassign [corner_slack $corner max] wns tns count
+  puts $report [format "%-4s setup  WNS %10s ps  TNS %12s ps  failing %d" $corner $wns $tns $count]
+  lassign [corner_slack $corner min] wns tns count
+  puts $report [format "%-4s hold   WNS %10s ps  TNS %12s ps  failing %d" $corner $wns $tns $count]
+}
+
+# =============================================================================
+# Size
+# =============================================================================
+
+set block [ord::get_db_block]
+set dbu   [$block getDbUnitsPerMicron]
+set core  [$block getCoreArea]
+set core_area [expr {double([$core dx]) * [$core dy] / $dbu / $dbu}]
+
+set macros 0
+foreach inst [$block getInsts] {
+  if {[[$inst getMaster] isBlock]} {
+    incr macros
+  }
+}
+
+puts $report [format "core area %.1f um2" $core_area]
+puts $report [format "macros %d" $macros]
+close $report
