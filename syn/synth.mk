@@ -170,3 +170,53 @@ size-%:
 	@awk '/ objects\.$$/ { count[++n] = $$1 } \
 	  END { if (n != 3) exit 1; printf "size-$*: %s cells, %s flops, %s macros\n", count[1], count[2], count[3] }' \
 	  $(SIZE_DIR)/$*.rpt
+
+# =============================================================================
+# Whole-design timing from the unit netlists
+# =============================================================================
+
+# make sta-top links the netlists of make synth-<unit> under the top's own
+# logic and times the whole at the slow corner. STA_SYNTH_DIR holds one
+# synth run folder per unit. A module defined in two netlists fails the run,
+# because the link would silently keep one of them.
+STA_TOP_UNITS  ?= dy_regs dy_fetch dy_pruner dy_neighbor dy_pred dy_rdo dy_quadtree dy_packer
+STA_SYNTH_DIR  ?= $(BUILD)/synth
+STA_TOP_DIR    := $(BUILD)/sta_top
+STA_TOP_MEMORY ?= 20000000
+sta_top_netlist = $(STA_SYNTH_DIR)/$(1)/results/asap7/$(1)/base/1_2_yosys.v
+
+.PHONY: sta-top
+
+sta-top:
+	@test -n "$(FLOW_HOME)" || { echo "sta-top: FLOW_HOME is not set"; exit 1; }
+	@for unit in $(STA_TOP_UNITS); do \
+	  test -s $(call sta_top_netlist,$$unit) || { echo "sta-top: FAILED, no netlist of $$unit"; exit 1; }; \
+	done
+	mkdir -p $(STA_TOP_DIR)
+	libs="$$(make -s -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk DY_ROOT=$(CURDIR) \
+	  WORK_HOME=$(CURDIR)/$(STA_TOP_DIR)/flow print-LIB_FILES | sed -n 's/^LIB_FILES: //p')"; \
+	  test -n "$$libs" || { echo "sta-top: FAILED, no Liberty files from the flow"; exit 1; }; \
+	  TOP_VARIANT=$(SYNTH_VARIANT) TOP_UNITS="$(STA_TOP_UNITS)" TOP_LIBS="$$libs" \
+	  TOP_DFF_LIB="$$(echo $$libs | tr ' ' '\n' | grep _SEQ_ | head -1)" \
+	  TOP_OUT=$(CURDIR)/$(STA_TOP_DIR)/dy_imd_$(SYNTH_VARIANT)_own.v \
+	  $(YOSYS) -q -l $(STA_TOP_DIR)/own.log -c syn/top_own.tcl
+	@grep -h '^module' $(STA_TOP_DIR)/dy_imd_$(SYNTH_VARIANT)_own.v \
+	  $(foreach unit,$(STA_TOP_UNITS),$(call sta_top_netlist,$(unit))) | \
+	  awk '{ sub(/\(.*/, "", $$2); print $$2 }' | sort | uniq -d > $(STA_TOP_DIR)/duplicates.txt
+	@test ! -s $(STA_TOP_DIR)/duplicates.txt || \
+	  { echo "sta-top: FAILED, modules defined twice:"; cat $(STA_TOP_DIR)/duplicates.txt; exit 1; }
+	libs="$$(make -s -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk DY_ROOT=$(CURDIR) \
+	  WORK_HOME=$(CURDIR)/$(STA_TOP_DIR)/flow print-LIB_FILES | sed -n 's/^LIB_FILES: //p')"; \
+	  ulimit -v $(STA_TOP_MEMORY); \
+	  STA_LIBS="$$libs" STA_TOP=dy_imd_$(SYNTH_VARIANT) STA_SDC=syn/constraint.sdc \
+	  STA_NETLISTS="$(STA_TOP_DIR)/dy_imd_$(SYNTH_VARIANT)_own.v \
+	    $(foreach unit,$(STA_TOP_UNITS),$(call sta_top_netlist,$(unit)))" \
+	  STA_UNITS="$(foreach unit,$(STA_TOP_UNITS),u_top.u_$(patsubst dy_%,%,$(unit)))" \
+	  STA_RESET_NET=u_top.rst_n \
+	  /usr/bin/time -f "sta-top: %e s, peak %M kB" -o $(STA_TOP_DIR)/time.txt \
+	  sta -no_splash -exit syn/sta_top.tcl > $(STA_TOP_DIR)/sta.rpt 2>&1; \
+	  status=$$?; cat $(STA_TOP_DIR)/time.txt; \
+	  test $$status -eq 0 || { tail -5 $(STA_TOP_DIR)/sta.rpt; echo "sta-top: FAILED, OpenSTA error $$status"; exit 1; }
+	@grep -v '^Warning' $(STA_TOP_DIR)/sta.rpt | sed -n '1,/^Startpoint/p' | sed '$$d'
+	@grep -q '^worst slack max' $(STA_TOP_DIR)/sta.rpt || { echo "sta-top: FAILED, no slack line"; exit 1; }
+	@! awk '/^worst slack max/ { exit !($$4 < 0) }' $(STA_TOP_DIR)/sta.rpt

@@ -1,0 +1,117 @@
+# =============================================================================
+# sta_top.tcl : whole-design timing from the unit netlists
+# =============================================================================
+
+# Inputs come from the environment: STA_LIBS, STA_NETLISTS (the top's own
+# netlist first), STA_TOP, STA_SDC, STA_UNITS (instance names of the units
+# in the top) and STA_RESET_NET (the synchronized reset).
+foreach name {STA_LIBS STA_NETLISTS STA_TOP STA_SDC STA_UNITS STA_RESET_NET} {
+  if {![info exists ::env($name)] || $::env($name) eq ""} {
+    puts stderr "sta_top.tcl: $name is not set"
+    exit 1
+  }
+}
+
+# =============================================================================
+# Design
+# =============================================================================
+
+suppress_msg 1212
+
+foreach lib $::env(STA_LIBS) {
+  read_liberty $lib
+}
+foreach netlist $::env(STA_NETLISTS) {
+  read_verilog $netlist
+}
+if {![link_design $::env(STA_TOP)]} {
+  puts stderr "sta_top.tcl: link of $::env(STA_TOP) failed"
+  exit 1
+}
+read_sdc $::env(STA_SDC)
+
+# The synchronized reset reaches every flop of the design unbuffered before
+# placement, and this OpenSTA does not make a net ideal, so paths through it
+# are left out here. They end at reset pins, timed only after placement, and
+# at the port gating of the top, a flop and an AND gate deep.
+set_false_path -through [get_nets $::env(STA_RESET_NET)]
+set sta_recovery_removal_checks_enabled 0
+
+# Every unit must be linked to a netlist rather than left as an empty cell
+foreach unit $::env(STA_UNITS) {
+  set cell [get_cells -quiet $unit]
+  if {[llength $cell] != 1 || ![get_property $cell is_hierarchical]} {
+    puts stderr "sta_top.tcl: $unit is not a linked unit instance"
+    exit 1
+  }
+}
+
+
+# =============================================================================
+# Slack
+# =============================================================================
+
+report_worst_slack -max -digits 1
+report_tns -digits 1
+
+# The unit of a pin is the unit instance that holds it, or top
+proc pin_unit {pin} {
+  set name [get_full_name $pin]
+  foreach unit $::env(STA_UNITS) {
+    if {[string equal -length [expr {[string length $unit] + 1}] "$unit/" $name]} {
+      return $unit
+    }
+  }
+  return top
+}
+
+proc is_clock_pin {pin} {
+  if {[sta::Pin_is_top_level_port $pin]} {
+    return [expr {[get_full_name $pin] eq "clk_i"}]
+  }
+  return [get_property $pin is_clock]
+}
+
+proc path_line {index path_end} {
+  set pins [[$path_end path] pins]
+  while {[llength $pins] > 1 && [is_clock_pin [lindex $pins end]]} {
+    set pins [lrange $pins 0 end-1]
+  }
+  set units {}
+  foreach pin [lreverse $pins] {
+    set unit [pin_unit $pin]
+    if {[lindex $units end] ne $unit} {
+      lappend units $unit
+    }
+  }
+  set cross [expr {[llength $units] > 1 ? "crosses" : "inside"}]
+  return [format "%2d %9.1f ps  %-7s %-40s %s -> %s" $index \
+      [sta::time_sta_ui [$path_end slack]] $cross [join $units " > "] \
+      [get_full_name [lindex $pins end]] [get_full_name [lindex $pins 0]]]
+}
+
+# =============================================================================
+# Worst paths
+# =============================================================================
+
+puts "Ten worst endpoints"
+set index 0
+foreach path_end [find_timing_paths -path_delay max -group_path_count 10 \
+    -endpoint_path_count 1 -sort_by_slack] {
+  puts [path_line [incr index] $path_end]
+}
+
+# Worst path through the boundary of each unit
+puts "Worst path through each unit boundary"
+set index 0
+foreach unit $::env(STA_UNITS) {
+  set paths [find_timing_paths -path_delay max -through [get_pins $unit/*] \
+      -group_path_count 1 -endpoint_path_count 1]
+  if {[llength $paths] == 0} {
+    puts "   $unit: no constrained path"
+  } else {
+    puts [path_line [incr index] [lindex $paths 0]]
+  }
+}
+
+report_checks -path_delay max -group_path_count 1 -format full -digits 1
