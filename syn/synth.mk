@@ -178,8 +178,12 @@ size-%:
 # make sta-top links the netlists of make synth-<unit> under the top's own
 # logic and times the whole at the slow corner. STA_SYNTH_DIR holds one
 # synth run folder per unit. A module defined in two netlists fails the run,
-# because the link would silently keep one of them.
+# because the link would silently keep one of them. Units named in
+# STA_TOP_OPEN are left as empty cells, paths through them are not timed, and
+# the run then fails as incomplete after its report.
 STA_TOP_UNITS  ?= dy_regs dy_fetch dy_pruner dy_neighbor dy_pred dy_rdo dy_quadtree dy_packer
+STA_TOP_OPEN   ?=
+STA_TOP_LINKED  = $(filter-out $(STA_TOP_OPEN),$(STA_TOP_UNITS))
 STA_SYNTH_DIR  ?= $(BUILD)/synth
 STA_TOP_DIR    := $(BUILD)/sta_top
 STA_TOP_MEMORY ?= 20000000
@@ -189,7 +193,7 @@ sta_top_netlist = $(STA_SYNTH_DIR)/$(1)/results/asap7/$(1)/base/1_2_yosys.v
 
 sta-top:
 	@test -n "$(FLOW_HOME)" || { echo "sta-top: FLOW_HOME is not set"; exit 1; }
-	@for unit in $(STA_TOP_UNITS); do \
+	@for unit in $(STA_TOP_LINKED); do \
 	  test -s $(call sta_top_netlist,$$unit) || { echo "sta-top: FAILED, no netlist of $$unit"; exit 1; }; \
 	done
 	mkdir -p $(STA_TOP_DIR)
@@ -201,7 +205,7 @@ sta-top:
 	  TOP_OUT=$(CURDIR)/$(STA_TOP_DIR)/dy_imd_$(SYNTH_VARIANT)_own.v \
 	  $(YOSYS) -q -l $(STA_TOP_DIR)/own.log -c syn/top_own.tcl
 	@grep -h '^module' $(STA_TOP_DIR)/dy_imd_$(SYNTH_VARIANT)_own.v \
-	  $(foreach unit,$(STA_TOP_UNITS),$(call sta_top_netlist,$(unit))) | \
+	  $(foreach unit,$(STA_TOP_LINKED),$(call sta_top_netlist,$(unit))) | \
 	  awk '{ sub(/\(.*/, "", $$2); print $$2 }' | sort | uniq -d > $(STA_TOP_DIR)/duplicates.txt
 	@test ! -s $(STA_TOP_DIR)/duplicates.txt || \
 	  { echo "sta-top: FAILED, modules defined twice:"; cat $(STA_TOP_DIR)/duplicates.txt; exit 1; }
@@ -210,8 +214,8 @@ sta-top:
 	  ulimit -v $(STA_TOP_MEMORY); \
 	  STA_LIBS="$$libs" STA_TOP=dy_imd_$(SYNTH_VARIANT) STA_SDC=syn/constraint.sdc \
 	  STA_NETLISTS="$(STA_TOP_DIR)/dy_imd_$(SYNTH_VARIANT)_own.v \
-	    $(foreach unit,$(STA_TOP_UNITS),$(call sta_top_netlist,$(unit)))" \
-	  STA_UNITS="$(foreach unit,$(STA_TOP_UNITS),u_top.u_$(patsubst dy_%,%,$(unit)))" \
+	    $(foreach unit,$(STA_TOP_LINKED),$(call sta_top_netlist,$(unit)))" \
+	  STA_UNITS="$(foreach unit,$(STA_TOP_LINKED),u_top.u_$(patsubst dy_%,%,$(unit)))" \
 	  STA_RESET_NET=u_top.rst_n \
 	  /usr/bin/time -f "sta-top: %e s, peak %M kB" -o $(STA_TOP_DIR)/time.txt \
 	  sta -no_splash -exit syn/sta_top.tcl > $(STA_TOP_DIR)/sta.rpt 2>&1; \
@@ -219,4 +223,5 @@ sta-top:
 	  test $$status -eq 0 || { tail -5 $(STA_TOP_DIR)/sta.rpt; echo "sta-top: FAILED, OpenSTA error $$status"; exit 1; }
 	@grep -v '^Warning' $(STA_TOP_DIR)/sta.rpt | sed -n '1,/^Startpoint/p' | sed '$$d'
 	@grep -q '^worst slack max' $(STA_TOP_DIR)/sta.rpt || { echo "sta-top: FAILED, no slack line"; exit 1; }
+	@test -z "$(STA_TOP_OPEN)" || { echo "sta-top: INCOMPLETE, not linked: $(STA_TOP_OPEN)"; exit 1; }
 	@! awk '/^worst slack max/ { exit !($$4 < 0) }' $(STA_TOP_DIR)/sta.rpt
