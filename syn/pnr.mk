@@ -4,6 +4,7 @@
 
 PNR_UNITS ?= dy_regs dy_sched dy_packer dy_fetch
 PNR_DIR   := $(BUILD)/pnr
+PNR_CORES ?= 2
 
 pnr_utilization_dy_regs   = 30
 pnr_utilization_dy_sched  = 40
@@ -20,7 +21,7 @@ pnr:
 
 pnr-%:
 	@test -n "$(FLOW_HOME)" || { echo "pnr-$*: FLOW_HOME is not set"; exit 1; }
-	PNR_UTILIZATION=$(pnr_utilization_$*) bash syn/pnr_run.sh $*
+	NUM_CORES=$(PNR_CORES) PNR_UTILIZATION=$(pnr_utilization_$*) bash syn/pnr_run.sh $*
 	bash syn/pnr_report.sh $(PNR_DIR)/$* $*
 
 # =============================================================================
