@@ -178,18 +178,20 @@ size-%:
 # make sta-top links the netlists of make synth-<unit> under the top's own
 # logic and times the whole at the slow corner. STA_SYNTH_DIR holds one
 # synth run folder per unit. A module defined in two netlists fails the run,
-# because the link would silently keep one of them. Units named in
-# STA_TOP_OPEN are left as empty cells, paths through them are not timed, and
-# the run then fails as incomplete after its report.
+# because the link would silently keep one of them. OpenSTA runs under
+# STA_TOP_MEMORY kB of virtual memory, the share of one heavy run on this
+# machine. Units named in STA_TOP_OPEN are left as empty cells, paths through
+# them are not timed, and the run then fails as incomplete after its report.
 STA_TOP_UNITS  ?= dy_regs dy_fetch dy_pruner dy_neighbor dy_pred dy_rdo dy_quadtree dy_packer
 STA_TOP_OPEN   ?=
 STA_TOP_LINKED  = $(filter-out $(STA_TOP_OPEN),$(STA_TOP_UNITS))
 STA_SYNTH_DIR  ?= $(BUILD)/synth
 STA_TOP_DIR    := $(BUILD)/sta_top
-STA_TOP_MEMORY ?= 20000000
-sta_top_netlist = $(STA_SYNTH_DIR)/$(1)/results/asap7/$(1)/base/1_2_yosys.v
+STA_TOP_MEMORY ?= 12000000
+sta_top_run_dy_rdo ?= dy_rdo
+sta_top_netlist = $(STA_SYNTH_DIR)/$(or $(sta_top_run_$(1)),$(1))/results/asap7/$(1)/base/1_2_yosys.v
 
-.PHONY: sta-top
+.PHONY: sta-top rdo-parts
 
 sta-top:
 	@test -n "$(FLOW_HOME)" || { echo "sta-top: FLOW_HOME is not set"; exit 1; }
@@ -225,3 +227,34 @@ sta-top:
 	@grep -q '^worst slack max' $(STA_TOP_DIR)/sta.rpt || { echo "sta-top: FAILED, no slack line"; exit 1; }
 	@test -z "$(STA_TOP_OPEN)" || { echo "sta-top: INCOMPLETE, not linked: $(STA_TOP_OPEN)"; exit 1; }
 	@! awk '/^worst slack max/ { exit !($$4 < 0) }' $(STA_TOP_DIR)/sta.rpt
+
+# =============================================================================
+# RDO datapath netlist from its parts
+# =============================================================================
+
+# make rdo-parts joins the netlists of the RDO part runs into one dy_rdo
+# netlist in $(BUILD)/synth/dy_rdo_parts, for make sta-top
+# sta_top_run_dy_rdo=dy_rdo_parts when the whole run does not finish. Every
+# netlist has its modules renamed apart, and each black box of an own-logic
+# run is given the module of its part. The 4x4 fast path comes from the
+# dy_rdo_fast run.
+RDO_PARTS_DIR := $(BUILD)/synth/dy_rdo_parts/results/asap7/dy_rdo/base
+rdo_part = $(BUILD)/synth/$(1)/results/asap7/$(2)/base/1_2_yosys.v
+
+rdo-parts:
+	rm -rf $(RDO_PARTS_DIR) && mkdir -p $(RDO_PARTS_DIR)
+	$(PYTHON) syn/netlist_rename.py $(call rdo_part,dy_rdo_own,dy_rdo) $(RDO_PARTS_DIR)/own.v rdo__ \
+	  dy_rdo=dy_rdo 'dy_rdo_lane@gen_lane[0]=rdo_lane_small' 'dy_rdo_lane@gen_lane[1]=rdo_lane_large'
+	for size in small large; do \
+	  $(PYTHON) syn/netlist_rename.py $(call rdo_part,dy_rdo_lane_$${size}_own,dy_rdo_lane) \
+	    $(RDO_PARTS_DIR)/lane_$$size.v lane_$${size}__ dy_rdo_lane=rdo_lane_$$size \
+	    dy_rdo_load=rdo_load_$$size dy_rdo_col=rdo_col_$$size dy_rdo_out=rdo_out_$$size || exit 1; \
+	  for stage in load col out; do \
+	    $(PYTHON) syn/netlist_rename.py $(call rdo_part,dy_rdo_$${stage}_$$size,dy_rdo_$$stage) \
+	      $(RDO_PARTS_DIR)/$${stage}_$$size.v $${stage}_$${size}__ dy_rdo_$$stage=rdo_$${stage}_$$size || exit 1; \
+	  done; \
+	done
+	$(PYTHON) syn/netlist_rename.py $(call rdo_part,dy_rdo_fast,dy_rdo_fast) $(RDO_PARTS_DIR)/fast.v \
+	  fast__ dy_rdo_fast=dy_rdo_fast
+	cat $(addprefix $(RDO_PARTS_DIR)/,own.v lane_small.v lane_large.v load_small.v col_small.v \
+	  out_small.v load_large.v col_large.v out_large.v fast.v) > $(RDO_PARTS_DIR)/1_2_yosys.v
