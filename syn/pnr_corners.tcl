@@ -7,7 +7,6 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
 read_spef $::env(RESULTS_DIR)/6_final.spef
-set_propagated_clock [all_clocks]
 
 set report [open $::env(REPORTS_DIR)/7_corners.rpt w]
 
@@ -15,21 +14,24 @@ set report [open $::env(REPORTS_DIR)/7_corners.rpt w]
 # Slack per corner
 # =============================================================================
 
-# Worst and total negative slack over every endpoint of the corner
+# Worst and total negative slack over every endpoint of the corner. A search
+# frees the path ends of the one before it, so each slack is read at once.
 proc corner_slack {scene delay} {
   set worst [find_timing_paths -path_delay $delay -scenes $scene \
       -group_path_count 1 -endpoint_path_count 1 -sort_by_slack]
+  if {[llength $worst] == 0} {
+    return [list none 0.0 0]
+  }
+  set worst_slack [[lindex $worst 0] slack]
+
   set failing [find_timing_paths -path_delay $delay -scenes $scene \
       -group_path_count 1000000 -endpoint_path_count 1 -slack_max 0.0]
   set total 0.0
   foreach path_end $failing {
     set total [expr {$total + [$path_end slack]}]
   }
-  if {[llength $worst] == 0} {
-    return [list none 0.0 0]
-  }
-  return [list [format %.1f [sta::time_sta_ui [[lindex $worst 0] slack]]] \
-      [format %.1f [sta::time_sta_ui $total]] [llength $failing]]
+  return [list [format %.1f [expr {$worst_slack * 1e12}]] \
+      [format %.1f [expr {$total * 1e12}]] [llength $failing]]
 }
 
 foreach corner $::env(CORNERS) {
