@@ -8,6 +8,10 @@
 SYNTH_VARIANT ?= 10b
 SYNTH_UNITS   ?= dy_regs dy_fetch dy_pruner dy_neighbor dy_pred dy_rdo dy_quadtree dy_sched dy_packer
 SYNTH_PARTS   ?= dy_rdo_xform_fwd32 dy_rdo_xform_inv32 dy_rdo_xform_fwd8 dy_rdo_xform_inv8 \
+                 dy_rdo_quant dy_rdo_rate_small dy_rdo_rate_large \
+                 dy_rdo_load_small dy_rdo_col_small dy_rdo_out_small \
+                 dy_rdo_load_large dy_rdo_col_large dy_rdo_out_large \
+                 dy_rdo_lane_small_own dy_rdo_lane_large_own dy_rdo_own \
                  dy_rdo_lane_small dy_rdo_lane_large
 SYNTH_RUNS    ?= $(SYNTH_UNITS) $(SYNTH_PARTS) dy_imd_$(SYNTH_VARIANT)
 SYNTH_TIMEOUT ?= 2400
@@ -40,6 +44,40 @@ synth_module_dy_rdo_xform_fwd8   = dy_rdo_xform
 synth_params_dy_rdo_xform_fwd8   = MaxLog2n 3 Inverse 0
 synth_module_dy_rdo_xform_inv8   = dy_rdo_xform
 synth_params_dy_rdo_xform_inv8   = MaxLog2n 3 Inverse 1
+
+# Stages of each lane with the lane's parameters: the row transform and load
+# (load), the column transforms, quantization and rate (col), and the inverse
+# row transform and results (out). Quantization and rate also run alone.
+synth_module_dy_rdo_rate_small   = dy_rdo_rate
+synth_params_dy_rdo_rate_small   = Slots 16
+synth_module_dy_rdo_rate_large   = dy_rdo_rate
+synth_params_dy_rdo_rate_large   = Slots 3
+synth_module_dy_rdo_load_small   = dy_rdo_load
+synth_params_dy_rdo_load_small   = MaxLog2n 3 PredDepth 96 SideDepth 80 T1Slots 8
+synth_module_dy_rdo_load_large   = dy_rdo_load
+synth_params_dy_rdo_load_large   = MaxLog2n 5 PredDepth 448 SideDepth 320 T1Slots 3
+synth_module_dy_rdo_col_small    = dy_rdo_col
+synth_params_dy_rdo_col_small    = MaxLog2n 3 T1Slots 8 T2Slots 16
+synth_module_dy_rdo_col_large    = dy_rdo_col
+synth_params_dy_rdo_col_large    = MaxLog2n 5 T1Slots 3 T2Slots 3
+synth_module_dy_rdo_out_small    = dy_rdo_out
+synth_params_dy_rdo_out_small    = MaxLog2n 3 SideDepth 80 T2Slots 16 NumEntries 16 PlanDepth 11
+synth_module_dy_rdo_out_large    = dy_rdo_out
+synth_params_dy_rdo_out_large    = MaxLog2n 5 SideDepth 320 T2Slots 3 NumEntries 8 PlanDepth 11
+
+# The lanes' and the datapath's own logic, with the stages, the 4x4 fast path
+# and the lanes as black boxes. Paths into a black box end untimed at its
+# pins, so the stage runs time the far side of each boundary.
+synth_module_dy_rdo_lane_small_own = dy_rdo_lane
+synth_params_dy_rdo_lane_small_own = LargeLane 0
+synth_blackboxes_dy_rdo_lane_small_own = dy_rdo_load dy_rdo_col dy_rdo_out dy_rdo_fast
+synth_module_dy_rdo_lane_large_own = dy_rdo_lane
+synth_params_dy_rdo_lane_large_own = LargeLane 1
+synth_blackboxes_dy_rdo_lane_large_own = dy_rdo_load dy_rdo_col dy_rdo_out dy_rdo_fast
+synth_module_dy_rdo_own          = dy_rdo
+synth_blackboxes_dy_rdo_own      = dy_rdo_lane
+
+# Each lane whole, with the fast path inside
 synth_module_dy_rdo_lane_small   = dy_rdo_lane
 synth_params_dy_rdo_lane_small   = LargeLane 0
 synth_hier_dy_rdo_lane_small     = 1
@@ -78,7 +116,7 @@ synth-%:
 	@test -n "$(FLOW_HOME)" || { printf '%-24s FAILED  FLOW_HOME is not set\n' $*; exit 1; }
 	SYNTH_VARIANT=$(SYNTH_VARIANT) SYNTH_TIMEOUT=$(SYNTH_TIMEOUT) SYNTH_MEMORY=$(SYNTH_MEMORY) \
 	SYNTH_PARAMS="$(synth_params_$*)" SYNTH_HIER=$(or $(synth_hier_$*),0) \
-	SYNTH_MEMORY_BITS=$(synth_memory_bits_$*) \
+	SYNTH_MEMORY_BITS=$(synth_memory_bits_$*) SYNTH_BLACKBOX_LIST="$(synth_blackboxes_$*)" \
 	  bash syn/synth_run.sh $* $(or $(synth_module_$*),$*) $(synth_scope_$*)
 
 # =============================================================================
@@ -132,3 +170,91 @@ size-%:
 	@awk '/ objects\.$$/ { count[++n] = $$1 } \
 	  END { if (n != 3) exit 1; printf "size-$*: %s cells, %s flops, %s macros\n", count[1], count[2], count[3] }' \
 	  $(SIZE_DIR)/$*.rpt
+
+# =============================================================================
+# Whole-design timing from the unit netlists
+# =============================================================================
+
+# make sta-top links the netlists of make synth-<unit> under the top's own
+# logic and times the whole at the slow corner. STA_SYNTH_DIR holds one
+# synth run folder per unit. A module defined in two netlists fails the run,
+# because the link would silently keep one of them. OpenSTA runs under
+# STA_TOP_MEMORY kB of virtual memory, the share of one heavy run on this
+# machine. Units named in STA_TOP_OPEN are left as empty cells, paths through
+# them are not timed, and the run then fails as incomplete after its report.
+STA_TOP_UNITS  ?= dy_regs dy_fetch dy_pruner dy_neighbor dy_pred dy_rdo dy_quadtree dy_packer
+STA_TOP_OPEN   ?=
+STA_TOP_LINKED  = $(filter-out $(STA_TOP_OPEN),$(STA_TOP_UNITS))
+STA_SYNTH_DIR  ?= $(BUILD)/synth
+STA_TOP_DIR    := $(BUILD)/sta_top
+STA_TOP_MEMORY ?= 12000000
+sta_top_run_dy_rdo ?= dy_rdo
+sta_top_netlist = $(STA_SYNTH_DIR)/$(or $(sta_top_run_$(1)),$(1))/results/asap7/$(1)/base/1_2_yosys.v
+
+.PHONY: sta-top rdo-parts
+
+sta-top:
+	@test -n "$(FLOW_HOME)" || { echo "sta-top: FLOW_HOME is not set"; exit 1; }
+	@for unit in $(STA_TOP_LINKED); do \
+	  test -s $(call sta_top_netlist,$$unit) || { echo "sta-top: FAILED, no netlist of $$unit"; exit 1; }; \
+	done
+	mkdir -p $(STA_TOP_DIR)
+	libs="$$(make -s -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk DY_ROOT=$(CURDIR) \
+	  WORK_HOME=$(CURDIR)/$(STA_TOP_DIR)/flow print-LIB_FILES | sed -n 's/^LIB_FILES: //p')"; \
+	  test -n "$$libs" || { echo "sta-top: FAILED, no Liberty files from the flow"; exit 1; }; \
+	  TOP_VARIANT=$(SYNTH_VARIANT) TOP_UNITS="$(STA_TOP_UNITS)" TOP_LIBS="$$libs" \
+	  TOP_DFF_LIB="$$(echo $$libs | tr ' ' '\n' | grep _SEQ_ | head -1)" \
+	  TOP_OUT=$(CURDIR)/$(STA_TOP_DIR)/dy_imd_$(SYNTH_VARIANT)_own.v \
+	  $(YOSYS) -q -l $(STA_TOP_DIR)/own.log -c syn/top_own.tcl
+	@grep -h '^module' $(STA_TOP_DIR)/dy_imd_$(SYNTH_VARIANT)_own.v \
+	  $(foreach unit,$(STA_TOP_LINKED),$(call sta_top_netlist,$(unit))) | \
+	  awk '{ sub(/\(.*/, "", $$2); print $$2 }' | sort | uniq -d > $(STA_TOP_DIR)/duplicates.txt
+	@test ! -s $(STA_TOP_DIR)/duplicates.txt || \
+	  { echo "sta-top: FAILED, modules defined twice:"; cat $(STA_TOP_DIR)/duplicates.txt; exit 1; }
+	libs="$$(make -s -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk DY_ROOT=$(CURDIR) \
+	  WORK_HOME=$(CURDIR)/$(STA_TOP_DIR)/flow print-LIB_FILES | sed -n 's/^LIB_FILES: //p')"; \
+	  ulimit -v $(STA_TOP_MEMORY); \
+	  STA_LIBS="$$libs" STA_TOP=dy_imd_$(SYNTH_VARIANT) STA_SDC=syn/constraint.sdc \
+	  STA_NETLISTS="$(STA_TOP_DIR)/dy_imd_$(SYNTH_VARIANT)_own.v \
+	    $(foreach unit,$(STA_TOP_LINKED),$(call sta_top_netlist,$(unit)))" \
+	  STA_UNITS="$(foreach unit,$(STA_TOP_LINKED),u_top.u_$(patsubst dy_%,%,$(unit)))" \
+	  STA_RESET_NET=u_top.rst_n \
+	  /usr/bin/time -f "sta-top: %e s, peak %M kB" -o $(STA_TOP_DIR)/time.txt \
+	  sta -no_splash -exit syn/sta_top.tcl > $(STA_TOP_DIR)/sta.rpt 2>&1; \
+	  status=$$?; cat $(STA_TOP_DIR)/time.txt; \
+	  test $$status -eq 0 || { tail -5 $(STA_TOP_DIR)/sta.rpt; echo "sta-top: FAILED, OpenSTA error $$status"; exit 1; }
+	@grep -v '^Warning' $(STA_TOP_DIR)/sta.rpt | sed -n '1,/^Startpoint/p' | sed '$$d'
+	@grep -q '^worst slack max' $(STA_TOP_DIR)/sta.rpt || { echo "sta-top: FAILED, no slack line"; exit 1; }
+	@test -z "$(STA_TOP_OPEN)" || { echo "sta-top: INCOMPLETE, not linked: $(STA_TOP_OPEN)"; exit 1; }
+	@! awk '/^worst slack max/ { exit !($$4 < 0) }' $(STA_TOP_DIR)/sta.rpt
+
+# =============================================================================
+# RDO datapath netlist from its parts
+# =============================================================================
+
+# make rdo-parts joins the netlists of the RDO part runs into one dy_rdo
+# netlist in $(BUILD)/synth/dy_rdo_parts, for make sta-top
+# sta_top_run_dy_rdo=dy_rdo_parts when the whole run does not finish. Every
+# netlist has its modules renamed apart, and each black box of an own-logic
+# run is given the module of its part. The 4x4 fast path comes from the
+# dy_rdo_fast run.
+RDO_PARTS_DIR := $(BUILD)/synth/dy_rdo_parts/results/asap7/dy_rdo/base
+rdo_part = $(BUILD)/synth/$(1)/results/asap7/$(2)/base/1_2_yosys.v
+
+rdo-parts:
+	rm -rf $(RDO_PARTS_DIR) && mkdir -p $(RDO_PARTS_DIR)
+	$(PYTHON) syn/netlist_rename.py $(call rdo_part,dy_rdo_own,dy_rdo) $(RDO_PARTS_DIR)/own.v rdo__ \
+	  dy_rdo=dy_rdo 'dy_rdo_lane@gen_lane[0]=rdo_lane_small' 'dy_rdo_lane@gen_lane[1]=rdo_lane_large'
+	for size in small large; do \
+	  $(PYTHON) syn/netlist_rename.py $(call rdo_part,dy_rdo_lane_$${size}_own,dy_rdo_lane) \
+	    $(RDO_PARTS_DIR)/lane_$$size.v lane_$${size}__ dy_rdo_lane=rdo_lane_$$size \
+	    dy_rdo_load=rdo_load_$$size dy_rdo_col=rdo_col_$$size dy_rdo_out=rdo_out_$$size || exit 1; \
+	  for stage in load col out; do \
+	    $(PYTHON) syn/netlist_rename.py $(call rdo_part,dy_rdo_$${stage}_$$size,dy_rdo_$$stage) \
+	      $(RDO_PARTS_DIR)/$${stage}_$$size.v $${stage}_$${size}__ dy_rdo_$$stage=rdo_$${stage}_$$size || exit 1; \
+	  done; \
+	done
+	$(PYTHON) syn/netlist_rename.py $(call rdo_part,dy_rdo_fast,dy_rdo_fast) $(RDO_PARTS_DIR)/fast.v \
+	  fast__ dy_rdo_fast=dy_rdo_fast
+	cat $(addprefix $(RDO_PARTS_DIR)/,own.v lane_small.v lane_large.v load_small.v col_small.v \
+	  out_small.v load_large.v col_large.v out_large.v fast.v) > $(RDO_PARTS_DIR)/1_2_yosys.v
