@@ -68,3 +68,45 @@ alternate="if(lt(mod(Y,64),32),if(lt(mod(X,64),32),mod(X,2),mod(floor(X/2),2)),i
 render_depths saturated_alternate 136x72 \
   "nullsrc=size=136x72:rate=1,format=yuv420p,geq=lum='255*$alternate':cb='255*mod(X+Y,2)':cr='255*mod(floor(Y/2),2)'" \
   "nullsrc=size=136x72:rate=1,format=yuv420p10le,geq=lum='1023*$alternate':cb='1023*mod(X+Y,2)':cr='1023*mod(floor(Y/2),2)'"
+
+# Sinusoidal stripes of period 20 along the prediction direction of one
+# angular mode per CTU row, so that the mode predicts the lower 32x32
+# regions of its row from the upper ones. Modes 2 to 9 read the column left
+# of the CTU and below it, so their rows are two CTUs wide, and the lower
+# half of the left CTU is flat to make the 32x32 CU of the right CTU lose to
+# its 16x16 CUs.
+intra_angle=(32 26 21 17 13 9 5 2 0 -2 -5 -9 -13 -17 -21 -26 -32
+  -26 -21 -17 -13 -9 -5 -2 0 2 5 9 13 17 21 26 32)
+
+# stripes FIRST LAST: geq expression of modes FIRST to LAST, one per CTU row
+stripes() {
+  local first="$1" last="$2" expression="" close="" mode angle phase
+  for ((mode = first; mode <= last; mode++)); do
+    angle="${intra_angle[mode - 2]}"
+    if ((mode >= 18)); then
+      phase="X+Y*($angle)/32"
+    else
+      phase="Y+X*($angle)/32"
+    fi
+    if ((mode < last)); then
+      expression+="if(lt(Y,$((64 * (mode - first + 1)))),sin(2*PI*($phase)/20),"
+      close+=")"
+    else
+      expression+="sin(2*PI*($phase)/20)$close"
+    fi
+  done
+  echo "$expression"
+}
+
+# render_stripes NAME WIDTH FIRST LAST [LUMA_WRAPPER]
+render_stripes() {
+  local name="$1" width="$2" first="$3" last="$4" wrapper="${5:-%s}"
+  local size="${width}x$((64 * (last - first + 1)))" waves
+  waves="$(printf "$wrapper" "$(stripes "$first" "$last")")"
+  render_depths "$name" "$size" \
+    "nullsrc=size=$size:rate=1,format=yuv420p,geq=lum='128+90*($waves)':cb=128:cr=128" \
+    "nullsrc=size=$size:rate=1,format=yuv420p10le,geq=lum='512+360*($waves)':cb=512:cr=512"
+}
+render_stripes modes_vertical 64 18 34
+render_stripes modes_horizontal 64 10 17
+render_stripes modes_positive 128 2 9 "if(lt(X,64)*gte(mod(Y,64),32),0,%s)"
