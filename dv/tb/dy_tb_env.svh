@@ -23,6 +23,7 @@ class dy_tb_settings;
   int unsigned stall_cycles;  // both streams held off once
   int unsigned stall_max;  // both streams held off repeatedly, 1/4 to all of it
   string reach;  // case the test must be shown to reach
+  int unsigned stripe_modes[2];  // first and last mode of a stripes picture
   int unsigned error_beats;  // beats answered with SLVERR or DECERR
   int unsigned reset_midway;  // resets under traffic before the last job
   bit expect_reject;
@@ -249,7 +250,8 @@ class dy_tb_settings;
       end
 
       // 4x4 chain timing
-      "chain_nxn", "chain_fire", "chain_reset", "chain_random": dy_tb_chain::select(this, bit_depth);
+      "chain_nxn", "chain_fire", "chain_reset", "chain_random":
+      dy_tb_chain::select(this, bit_depth);
 
       // Corner cases of the requirements
       "nxn_bottom_left": begin
@@ -278,6 +280,32 @@ class dy_tb_settings;
         pic_qp = 22;
       end
 
+      // Every angular mode at 16x16 and 32x32, from stripes along each mode
+      "modes_vertical": begin
+        source = "modes_vertical";
+        width = 64;
+        height = 1088;
+        pic_qp = 27;
+        reach = "stripes";
+        stripe_modes = '{18, 34};
+      end
+      "modes_horizontal": begin
+        source = "modes_horizontal";
+        width = 64;
+        height = 512;
+        pic_qp = 32;
+        reach = "stripes";
+        stripe_modes = '{10, 17};
+      end
+      "modes_positive": begin
+        source = "modes_positive";
+        width = 128;
+        height = 512;
+        pic_qp = 7;
+        reach = "stripes";
+        stripe_modes = '{2, 9};
+      end
+
       // Coverage
       "cov_qp_sweep": begin
         source = "blocks";
@@ -303,28 +331,9 @@ class dy_tb_settings;
       end
 
       // Long list
-      "perf_4k_off": begin
-        source = "ramp";
-        synthetic = 1;
-        width = 3840;
-        height = 256;
-        tile_cols = 4;
-        syn_ready = 75;
-        rec_ready = 75;
-        watchdog = 100000;
-        max_cycles_per_ctu = 4600;
-      end
-      "perf_4k_never": begin
-        source = "ramp";
-        synthetic = 1;
-        width = 3840;
-        height = 256;
-        tile_cols = 4;
-        syn_ready = 75;
-        rec_ready = 75;
-        thresholds = "never";
-        watchdog = 100000;
-        max_cycles_per_ctu = 4600;
+      "perf_4k_off", "perf_4k_never", "perf_4k_two_rows": begin
+        throughput_conditions(name == "perf_4k_two_rows" ? 128 : 256);
+        if (name == "perf_4k_never") thresholds = "never";
       end
       "rdcost", "rdcost_model": begin
       end
@@ -352,6 +361,21 @@ class dy_tb_settings;
     if (pic_qp == -100) pic_qp = $urandom_range(37, 22);
     if (max_cycles_per_ctu != 0) min_pred_busy = 85;
     return 1;
+  endfunction
+
+  // Conditions of the throughput targets: a 3840-wide picture in four
+  // tiles, 150-cycle read latency and 25 % TREADY low on both streams
+  function void throughput_conditions(int unsigned picture_height);
+    source             = "ramp";
+    synthetic          = 1;
+    width              = 3840;
+    height             = picture_height;
+    tile_cols          = 4;
+    latency            = 150;
+    syn_ready          = 75;
+    rec_ready          = 75;
+    watchdog           = 100000;
+    max_cycles_per_ctu = 4600;
   endfunction
 
   function void randomize_all(int unsigned bit_depth);
@@ -401,7 +425,8 @@ class dy_tb_env;
   dy_tb_reach           reach;
   bit                   model_only;
 
-  // Throughput window, from the first CTU row out to the last row's start
+  // Throughput window, from the first CTU row out to the last row's start,
+  // or by CTUs in a job of fewer than three rows
   bit                   perf_stop;
   int unsigned          perf_points;
   longint unsigned      perf_cycle     [2];
@@ -613,6 +638,15 @@ class dy_tb_env;
     reach = new(job);
     reach.count(model.ctus);
     $display("reach: %s", reach.summary());
+    for (int s = 0; s < 4; s++) begin
+      string text;
+      text = $sformatf("reach: %0dx%0d PU modes", 4 << s, 4 << s);
+      foreach (model.luma_mode_count[s][m]) begin
+        if (model.luma_mode_count[s][m] != 0)
+          text = {text, $sformatf(" %0d:%0d", m, model.luma_mode_count[s][m])};
+      end
+      $display("%s", text);
+    end
     case (settings.reach)
       "fire": begin
         for (int l = 0; l < 3; l++) begin
@@ -661,12 +695,16 @@ class dy_tb_env;
         foreach (problems[i]) error(problems[i]);
       end
 
-      // Mode 34 is never a candidate, because no pruner bin and no MPM
-      // derived from other modes is 34, so it is counted but not required
+      "stripes": begin
+        for (int m = settings.stripe_modes[0]; m <= settings.stripe_modes[1]; m++) begin
+          if (model.luma_mode_count[2][m] + model.luma_mode_count[3][m] == 0)
+            error($sformatf("reach: no 16x16 or 32x32 PU chose mode %0d", m));
+        end
+      end
       "edge_modes": begin
-        if (reach.edge_modes[0] == 0) error("reach: no PU on a tile or picture edge chose mode 2");
-        if (reach.edge_modes[2] == 0) begin
-          error("reach: no PU on a tile or picture edge chose a mode of 11 to 25");
+        foreach (reach.edge_modes[k]) begin
+          if (reach.edge_modes[k] == 0)
+            error($sformatf("reach: no PU on a tile or picture edge chose %s", reach.ModeNames[k]));
         end
       end
       default: ;
@@ -825,6 +863,31 @@ class dy_tb_env;
     return 1;
   endfunction
 
+  // CTUs of tile t that have left on both streams
+  function int unsigned tile_ctus_out(int unsigned t);
+    int unsigned syntax_ctus;
+    int unsigned recon_ctus;
+    syntax_ctus = scoreboard.received[StreamSyntax][t].size();
+    recon_ctus  = scoreboard.received[StreamRecon][t].size();
+    return syntax_ctus < recon_ctus ? syntax_ctus : recon_ctus;
+  endfunction
+
+  // Window of a job of one or two CTU rows, from every tile's first CTU out
+  // to the first tile that is left with only its last CTU
+  function bit first_ctus_out();
+    for (int unsigned t = 0; t < job.tile_cols; t++) if (tile_ctus_out(t) == 0) return 0;
+    return 1;
+  endfunction
+
+  function bit last_ctu_started();
+    int unsigned tile_ctus;
+    for (int unsigned t = 0; t < job.tile_cols; t++) begin
+      tile_ctus = (job.col_bound(t + 1) - job.col_bound(t)) * job.ctu_rows();
+      if (tile_ctus_out(t) + 1 >= tile_ctus) return 1;
+    end
+    return 0;
+  endfunction
+
   // A counter that reads zero during a job cannot be checked, so it fails
   task read_counters(int point);
     bit [31:0] job_value;
@@ -862,19 +925,23 @@ class dy_tb_env;
   endtask
 
   task perf_window();
-    if (job.ctu_rows() < 3) begin
+    bit short_job;
+    short_job = job.ctu_rows() < 3;
+    if (short_job && job.ctu_cols() < 2 * job.tile_cols) begin
       error($sformatf(
-            "perf: %0d CTU rows leave no window between the first and the last row", job.ctu_rows()
+            "perf: %0d CTU columns over %0d tiles leave no window between the first and the last CTU",
+            job.ctu_cols(),
+            job.tile_cols
             ));
       return;
     end
-    while (!first_row_out()) begin
+    while (short_job ? !first_ctus_out() : !first_row_out()) begin
       if (perf_stop) return;
       @(ctrl.cb);
     end
     read_counters(0);
     perf_points = 1;
-    while (scoreboard.highest_row < int'(job.ctu_rows()) - 1) begin
+    while (short_job ? !last_ctu_started() : scoreboard.highest_row < int'(job.ctu_rows()) - 1) begin
       if (perf_stop) return;
       @(ctrl.cb);
     end
@@ -969,8 +1036,8 @@ class dy_tb_env;
     $display("counters: JOB_CYCLES %0d, PRED_BUSY %0d, %0d cycles counted by the testbench",
              cycles, busy, job_cycles);
     if (cycles + 16 < job_cycles || cycles > job_cycles + 16) begin
-      error($sformatf("JOB_CYCLES reads %0d after the job, the testbench counted %0d", cycles,
-                      job_cycles));
+      error($sformatf(
+            "JOB_CYCLES reads %0d after the job, the testbench counted %0d", cycles, job_cycles));
     end
     if (busy == 0 || busy > cycles) error($sformatf("PRED_BUSY reads %0d after the job", busy));
 
