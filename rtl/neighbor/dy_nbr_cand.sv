@@ -1,13 +1,16 @@
 // =============================================================================
-// dy_nbr_cand.sv : six-entry candidate list of one PU size
+// dy_nbr_cand.sv : candidate offers of one PU size, duplicates marked
 // =============================================================================
 
 module dy_nbr_cand
   import dy_pkg::*;
-(
-    input  dy_mode_t        [2:0] mpm_i,
-    input  dy_prune_modes_t       prune_i,
-    output dy_cand_list_t         cand_o
+#(
+    localparam int unsigned NumOffers = 18
+) (
+    input  dy_mode_t        [          2:0] mpm_i,
+    input  dy_prune_modes_t                 prune_i,
+    output dy_mode_t        [NumOffers-1:0] offer_o,
+    output logic            [NumOffers-1:0] fresh_o
 );
 
   // ===========================================================================
@@ -15,8 +18,6 @@ module dy_nbr_cand
   // ===========================================================================
 
   // verilog_format: off
-  localparam int unsigned NumOffers = 18;     // after planar and DC
-  localparam int unsigned NumFree   = MaxCand - 2;
   localparam dy_mode_t    ModeNone  = '1;
   localparam dy_mode_t    ModeFirst = 6'd2;
   localparam dy_mode_t    ModeLast  = 6'd34;
@@ -95,38 +96,7 @@ module dy_nbr_cand
     end
   end
 
-  // ===========================================================================
-  // Compaction into entries 2 to 5
-  // ===========================================================================
-
-  // Each fresh offer goes to the entry given by the count of fresh offers
-  // ahead of it, so the select is one level of AND-OR per entry.
-  logic [NumOffers-1:0][2:0] ahead;
-  logic [          2:0]      count;
-
-  always_comb begin
-    count = '0;
-    for (int i = 0; i < NumOffers; i++) begin
-      ahead[i] = count;
-      if (fresh[i] && (count != 3'(NumFree))) begin
-        count = count + 3'd1;
-      end
-    end
-  end
-
-  always_comb begin
-    cand_o         = '0;
-    cand_o.num     = 3'(MaxCand);
-    cand_o.mpm     = mpm_i;
-    cand_o.list[0] = ModePlanar;
-    cand_o.list[1] = ModeDc;
-    for (int k = 0; k < NumFree; k++) begin
-      for (int i = 0; i < NumOffers; i++) begin
-        if (fresh[i] && (ahead[i] == 3'(k))) begin
-          cand_o.list[k+2] = cand_o.list[k+2] | offer[i];
-        end
-      end
-    end
-  end
+  assign offer_o = offer;
+  assign fresh_o = fresh;
 
 endmodule
