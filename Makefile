@@ -44,6 +44,9 @@ formal:
 	mkdir -p $(BUILD)/formal
 	$(SBY) -f -d $(BUILD)/formal/dy_sched_prove dv/formal/dy_sched.sby prove
 	$(SBY) -f -d $(BUILD)/formal/dy_sched_cover dv/formal/dy_sched.sby cover
+	$(SBY) -f -d $(BUILD)/formal/dy_commit_walk dv/formal/dy_commit.sby walk
+	$(SBY) -f -d $(BUILD)/formal/dy_commit_pass dv/formal/dy_commit.sby pass
+	$(SBY) -f -d $(BUILD)/formal/dy_commit_cover dv/formal/dy_commit.sby cover
 
 # -----------------------------------------------------------------------------
 # Tests

@@ -9,3 +9,4 @@ dv/tb/dy_tb_axis_src_if.sv
 dv/tb/dy_tb_pkg.sv
 dv/tb/dy_tb_qt_mon.sv
 dv/tb/dy_tb_top.sv
+dv/tb/dy_tb_formal_bind.sv
