@@ -82,9 +82,13 @@ The findings are listed in the following table.
        mode and samples.
      - Reference sets, modes and candidate lists of every level are captured
        at node open.
-     - ``dr06_load`` bit-exact under load from other tiles, and the
-       scheduler's assertion that no pass precedes its open
-     - passes, no directed ordering yet
+     - ``dr06_load`` bit-exact under load from other tiles, the
+       scheduler's assertion that no pass precedes its open, and the pass
+       task of ``make formal`` (test plan section 7.1), which proves for
+       the luma walk of one tile that every pass starts from the slot
+       captured for its own PU, after every block that PU reads is
+       committed
+     - passes, no directed ordering yet, and the proof passes
    * - DR-07
      - high
      - A child still in the RDO pipeline when its parent stops commits over

@@ -518,7 +518,7 @@ RDO transform units                                generate conditions, so evalu
 ``dy_nbr_tile``
 Upper clip of the λ index in               1       the CTU QP is already clipped to 51
 ``dy_qt_tile``                                     (specification section 8)
-Mode 34 bins of ``cg_luma`` and            6 bins  no luma candidate is mode 34 (section 8)
+Mode 34 bins of ``cg_luma`` and            6 bins  no luma candidate is mode 34 (section 9)
 ``cg_chroma``
 =========================================  ======  ===============================================
 
@@ -552,7 +552,7 @@ total         1040/1041  99.9 %  1281/1283  99.8 %       177
 Of the 255 covergroup bins that are not excluded, 223 are hit. The 32 empty
 bins are angular modes of 16×16 PUs (8 bins) and of 32×32 PUs (24 bins) in
 ``cg_luma.size_mode``, a shortfall listed in ``dv/tb/coverage_issues.list``.
-The three line and branch points left uncovered are named in section 8.
+The three line and branch points left uncovered are named in section 9.
 
 6.4 Cost and Tool Limits
 ------------------------
@@ -585,7 +585,120 @@ measured. Covergroup bin counters are registered by address, so the coverage
 group object must live until the end of the simulation. The testbench's
 environment does.
 
-7 Known Issues
+7 Formal Proofs
+===============
+
+``make formal`` runs the SymbiYosys harnesses of ``dv/formal``. Every prove
+task holds for all depths, and a task that ends undecided fails the target.
+The tasks are listed in the following table.
+
+======================  ==================================================  ==========================
+Task                    Design and property                                 Engine
+======================  ==================================================  ==========================
+``dy_sched`` prove      ``dy_sched`` with four tiles of two requesters      ``abc pdr``
+                        each: a pass starts only from a captured reference
+                        slot
+``dy_sched`` cover      a pass starts under the assumptions                 ``smtbmc``, depth 8
+``dy_commit`` walk      ``dy_qt_walk`` of one tile: a capture reads only    k-induction, depth 3
+                        committed blocks
+``dy_commit`` pass      ``dy_qt_walk`` and ``dy_sched``: no pass of a PU    k-induction, depth 3
+                        starts before every block its reference set reads
+                        is committed
+``dy_commit`` cover     passes and captures that read the watched block     ``smtbmc``, depth 24
+======================  ==================================================  ==========================
+
+7.1 Commit Proof
+----------------
+
+The ``dy_commit`` harness contains the real luma walk of tile 0 and the real
+scheduler, with the walk's pass channels as the scheduler's requesters 0 to 3
+and the other tiles idle. The PU engines are replaced by
+``dy_qt_pu_abstract``, whose outputs are free except for the engine contract
+of section 7.2, and the walk's cost registers are cut, so every cost and
+every threshold decision is possible. The neighbor manager is modelled at its
+ports: an open is answered by ``open_done`` in the next cycle, and a commit is
+in the working buffers from the cycle after it is accepted.
+
+The harness walks one CTU at the picture origin whose width and height are
+free multiples of 8 up to 64, with its present regions started in z-order.
+Because the walk sees the picture only through the distance from the CTU
+corner to the picture edge, this CTU stands for every CTU position. A 4×4
+luma block of the CTU, chosen freely and held, stands for every block. A PU
+reads a block when the block lies in the PU's left column or top row of 2N
+samples or at its corner, inside the CTU and the picture, and ahead of the PU
+in z-scan order. Blocks of earlier CTUs come from the line buffers and are
+outside this proof.
+
+The properties of the harness are listed in the following table.
+
+===================  ============================================================
+Property             Statement
+===================  ============================================================
+``p_open_reads``     at a luma open, every block the opened PU reads is committed
+``p_pass_reads``     at the start of a luma pass, every block its PU reads is
+                     committed
+``p_pass_slot``      a luma pass starts from the slot captured for its own PU
+``p_open_commit``    the walk never offers an open and a commit together
+===================  ============================================================
+
+The induction is closed by invariants on the walk's registers (``f_*``: the
+committed z-scan prefix up to the walk's position and the nesting of its
+node stack) and on the scheduler and engines (``h_*`` and the slot and engine
+assertions that follow them). They are proved with the properties.
+
+7.2 Assumptions and Their Checks
+--------------------------------
+
+Every assumption of the commit harness is asserted on the real units in the
+top-level testbench by ``dv/tb/dy_tb_formal_bind.sv``, which is bound into
+``dy_imd_top`` for all four tiles and every engine. The following table pairs
+them.
+
+==================================================  ==========================================
+Assumption of the harness                           Simulation assertion
+==================================================  ==========================================
+``open_done`` follows its open by exactly one       ``a_nbr_done_next``, ``a_walk_done_next``
+cycle
+no open is accepted with a commit of its own tile   ``a_nbr_open_commit``
+in the same cycle
+the walk's opens and commits reach the neighbor     ``a_walk_open_direct``,
+manager in the same cycle with the same level and   ``a_walk_open_fields``,
+position                                            ``a_walk_commit_direct``,
+                                                    ``a_walk_commit_fields``
+the walk's pass channels and grants are the         ``a_walk_requesters``
+scheduler's requesters 0 to 3 of the tile
+regions start in z-order from the first, and only   ``a_walk_region_order``,
+present ones                                        ``a_walk_region_skip``
+picture size and CTU position hold while the walk   ``a_walk_settings``, ``a_walk_dims``
+is busy, and the sides are multiples of 8
+an engine offers passes only from its start to its  ``a_pu_pass_active``
+done or abort
+an engine's passes carry its tile, level, luma      ``a_pu_pass_fields``
+plane and the position given at its start
+done only while busy and not aborted, idle only     ``a_pu_done_active``,
+when not busy                                       ``a_pu_idle_inactive``
+no open reopens the slot of a pass that waits in    ``a_no_reopen_under_pass`` in ``dy_sched``
+the scheduler's output register
+==================================================  ==========================================
+
+The four properties of section 7.1 run in the same bind file as
+``a_open_reads_committed``, ``a_pass_reads_committed``, ``a_pass_own_slot``
+and ``a_walk_open_commit``, on every tile with one bit per 4×4 block, cleared
+at the tile's CTU start.
+
+7.3 Limits
+----------
+
+The commit proof does not cover chroma opens, commits and passes, tiles other
+than tile 0, neighbors from earlier CTUs, or a job start after reset. The
+four-tile arbitration is proved only at slot level by the ``dy_sched``
+harness. The proof shows that the blocks were committed, not that the
+captured samples equal them, which the bit-exact comparison of section 2
+checks. The invariants name registers of ``dy_qt_walk`` and ``dy_sched``, so
+a change to those registers stops the proof from building until the harness
+follows it.
+
+8 Known Issues
 ==============
 
 A test that fails on the current design stays in its list and is named in
@@ -594,7 +707,7 @@ counts a failure as known only when every error line of the log holds the
 signature of a matching entry, so a new failure in the same test still fails
 the run. An entry leaves the list when its test passes.
 
-8 Not Yet Covered
+9 Not Yet Covered
 =================
 
 The following checks are not in place yet:
