@@ -638,6 +638,8 @@ Property             Statement
 ``p_pass_reads``     at the start of a luma pass, every block its PU reads is
                      committed
 ``p_pass_slot``      a luma pass starts from the slot captured for its own PU
+``p_pass_written``   a luma pass starts no earlier than two cycles after the
+                     ``open_done`` of its slot, once the slot is written
 ``p_open_commit``    the walk never offers an open and a commit together
 ===================  ============================================================
 
@@ -661,6 +663,8 @@ Assumption of the harness                           Simulation assertion
 cycle
 no open is accepted with a commit of its own tile   ``a_nbr_open_commit``
 in the same cycle
+the luma slots of a capture are written in the      ``a_nbr_write_next``
+cycle after its ``open_done``
 the walk's opens and commits reach the neighbor     ``a_walk_open_direct``,
 manager in the same cycle with the same level and   ``a_walk_open_fields``,
 position                                            ``a_walk_commit_direct``,
@@ -681,10 +685,12 @@ no open reopens the slot of a pass that waits in    ``a_no_reopen_under_pass`` i
 the scheduler's output register
 ==================================================  ==========================================
 
-The four properties of section 7.1 run in the same bind file as
-``a_open_reads_committed``, ``a_pass_reads_committed``, ``a_pass_own_slot``
-and ``a_walk_open_commit``, on every tile with one bit per 4×4 block, cleared
-at the tile's CTU start.
+The properties of section 7.1 run in the same bind file as
+``a_open_reads_committed``, ``a_pass_reads_committed``, ``a_pass_own_slot``,
+``a_pass_after_write`` and ``a_walk_open_commit``, on every tile with one bit
+per 4×4 block, cleared at the tile's CTU start. ``a_open_prefix_committed``
+checks the walk invariant that closes the induction: at a luma open, every
+in-picture block ahead of it in z-scan order is committed.
 
 7.3 Limits
 ----------

@@ -308,6 +308,36 @@ module dy_commit_formal
     end
   end
 
+  // The neighbor manager writes the slots of a capture in the cycle after
+  // its open_done, so a slot is readable from two cycles after open_done
+  dy_level_t                 done_level_q;
+  dy_level_t                 write_level_q;
+  logic                      slot_write_q;
+  logic      [NumLevels-1:0] slot_written_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_level_q   <= Level4;
+      write_level_q  <= Level4;
+      slot_write_q   <= 1'b0;
+      slot_written_q <= '0;
+    end else begin
+      if (open_fire) begin
+        done_level_q <= open.level;
+      end
+      write_level_q <= done_level_q;
+      slot_write_q  <= open_done_q;
+      for (int l = 0; l < NumLevels; l++) begin
+        if (slot_write_q && (l <= int'(write_level_q))) begin
+          slot_written_q[l] <= 1'b1;
+        end
+        if (open_fire && (l <= int'(open.level))) begin
+          slot_written_q[l] <= 1'b0;
+        end
+      end
+    end
+  end
+
   // ===========================================================================
   // Environment
   // ===========================================================================
@@ -366,6 +396,8 @@ module dy_commit_formal
       p_pass_slot :
       assert (!pass_start || ((pass.x4 == slot_x4_q[pass.level])
                               && (pass.y4 == slot_y4_q[pass.level])));
+      // after that slot has been written
+      p_pass_written : assert (!pass_start || slot_written_q[pass.level]);
 `endif
     end
   end
@@ -540,6 +572,8 @@ module dy_commit_formal
                           == NumRefSlots'((5'd2 << walk_open_level) - 5'd1)));
       h_lock : assert ((u_sched.lock_q & (u_sched.lock_q - 1'b1)) == '0);
       h_chroma : assert (slot_ready[SlotCr:SlotCb] == '0);
+      h_offer_written : assert (!pass_valid || slot_written_q[pass.level]);
+      h_done_level : assert (!open_done_q || (done_level_q == walk_open_level));
       h_offer :
       assert (!pass_valid
                        || ((pass.tile == '0) && (pass.plane == PlaneY)
@@ -548,6 +582,7 @@ module dy_commit_formal
                            && (pass.y4 == slot_y4_q[pass.level])));
       for (int l = 0; l < NumLevels; l++) begin
         assert (!slot_ready[l] || slot_seen_q[l]);
+        assert (!slot_ready[l] || slot_written_q[l] || (slot_write_q && (l <= int'(write_level_q))));
         assert (!slot_seen_q[l] || !watch_in_picture || committed_q || (watch_z >= 9'(zscan(
             slot_x4_q[l], slot_y4_q[l]
         ))));

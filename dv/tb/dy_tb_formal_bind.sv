@@ -33,14 +33,18 @@ module dy_tb_formal_bind
   // ===========================================================================
 
   logic [NumTiles-1:0] done_due_q;
+  logic [NumTiles-1:0] luma_done_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      done_due_q <= '0;
+      done_due_q  <= '0;
+      luma_done_q <= '0;
     end else begin
-      done_due_q <= '0;
+      done_due_q  <= '0;
+      luma_done_q <= '0;
       if (open_fire_i) begin
-        done_due_q[open_i.tile] <= 1'b1;
+        done_due_q[open_i.tile]  <= 1'b1;
+        luma_done_q[open_i.tile] <= !open_i.chroma;
       end
     end
   end
@@ -159,6 +163,74 @@ module dy_tb_formal_bind
   a_pass_own_slot :
   assert property (luma_pass |-> (pass_i.x4 == slot_x4_q[pass_i.tile][pass_i.level])
                                  && (pass_i.y4 == slot_y4_q[pass_i.tile][pass_i.level]));
+
+  // Every in-picture block ahead of a luma open in z-scan order is committed,
+  // which is the walk invariant that closes the proof
+  function automatic logic [NumBlocks-1:0] ahead(dy_pos_t x4, dy_pos_t y4, dy_pic_dim_t px0,
+                                                 dy_pic_dim_t py0, dy_pic_dim_t width,
+                                                 dy_pic_dim_t height);
+    logic [NumBlocks-1:0] blocks;
+    for (int b = 0; b < NumBlocks; b++) begin
+      blocks[b] = (zscan(4'(b % Grid), 4'(b / Grid)) < zscan(x4, y4)) &&
+          ((px0 + dy_pic_dim_t'(4 * (b % Grid))) < width) &&
+          ((py0 + dy_pic_dim_t'(4 * (b / Grid))) < height);
+    end
+    return blocks;
+  endfunction
+
+  logic [NumBlocks-1:0] open_ahead;
+
+  assign open_ahead = ahead(open_i.x4, open_i.y4, open_px0, open_py0, job_i.width, job_i.height);
+
+  a_open_prefix_committed :
+  assert property (luma_open |-> (open_ahead & ~committed_q[open_i.tile]) == '0);
+
+  // A luma slot is written in the cycle after its open_done, and a pass
+  // starts only once the slot of its own capture is written
+  logic      [NumTiles-1:0][NumRefSlots-1:0] slot_we;
+  dy_level_t [NumTiles-1:0]                  capture_level_q;
+  logic      [NumTiles-1:0]                  write_due_q;
+  logic      [NumTiles-1:0][  NumLevels-1:0] written_q;
+
+  assign slot_we = u_neighbor.u_refs.slot_we;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      capture_level_q <= '0;
+      write_due_q     <= '0;
+      written_q       <= '0;
+    end else begin
+      write_due_q <= '0;
+      for (int t = 0; t < NumTiles; t++) begin
+        write_due_q[t] <= luma_done_q[t];
+        for (int l = 0; l < NumLevels; l++) begin
+          if (slot_we[t][l]) begin
+            written_q[t][l] <= 1'b1;
+          end
+        end
+      end
+      if (luma_open) begin
+        capture_level_q[open_i.tile] <= open_i.level;
+        for (int l = 0; l < NumLevels; l++) begin
+          if (l <= int'(open_i.level)) begin
+            written_q[open_i.tile][l] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar t = 0; t < NumTiles; t++) begin : g_write
+    logic [NumLevels-1:0] due_mask;
+
+    assign due_mask = NumLevels'((5'd2 << capture_level_q[t]) - 5'd1);
+
+    a_nbr_write_next :
+    assert property (slot_we[t][NumLevels-1:0] == (write_due_q[t] ? due_mask : '0));
+  end
+
+  a_pass_after_write :
+  assert property (luma_pass |-> written_q[pass_i.tile][pass_i.level]);
 
   // ===========================================================================
   // Walk and engine assumptions, per tile
