@@ -692,7 +692,29 @@ per 4×4 block, cleared at the tile's CTU start. ``a_open_prefix_committed``
 checks the walk invariant that closes the induction: at a luma open, every
 in-picture block ahead of it in z-scan order is committed.
 
-7.3 Limits
+7.3 Deliberate Test Bugs
+------------------------
+
+Two one-line faults were applied by hand to copies of the RTL to check that
+the commit proof fails on them. They are deliberate test bugs, not part of
+the design or of ``make mutants``, and they are listed in the following
+table with the run that was made.
+
+==============  ============================================  ===================================
+Unit            Fault                                         Result
+==============  ============================================  ===================================
+``dy_qt_walk``  the next 4×4 opens once its copy is out,      walk task undecided at depth 3;
+                without waiting for the commit                a BMC run of the walk task with
+                                                              the ``f_*`` invariants removed
+                                                              fails ``p_open_reads`` at step 6
+``dy_sched``    a slot is usable from its ``open_done``       a BMC run of the pass task fails
+                cycle (the fault of DR-22)                    ``p_pass_written`` at step 4
+==============  ============================================  ===================================
+
+The ``dy_sched`` harness passes with the second fault, because the slot's
+ready bit is set by the time that pass starts.
+
+7.4 Limits
 ----------
 
 The commit proof does not cover chroma opens, commits and passes, tiles other
