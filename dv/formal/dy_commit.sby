@@ -32,6 +32,7 @@ cover: read_slang -D FORMAL -D SYNTHESIS --top dy_commit_formal dy_pkg.sv dy_sch
 hierarchy -top dy_commit_formal
 setundef -undriven -anyseq
 prep -top dy_commit_formal
+select -assert-count 5 w:u_walk.node_sum_q w:u_walk.node_flag_sum_q w:u_walk.gap_q w:u_walk.gap_live_q w:u_walk.node_cost_q
 cutpoint w:u_walk.node_sum_q w:u_walk.node_flag_sum_q w:u_walk.gap_q w:u_walk.gap_live_q w:u_walk.node_cost_q
 select -assert-min 1 t:$check r:FLAVOR=assert %i
 
