@@ -77,15 +77,18 @@ module dy_qt_pu
   // ===========================================================================
 
   logic     active_q;
+  logic     done_q;
   dy_pos_t  x4_q;
   dy_pos_t  y4_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q <= 1'b0;
+      done_q   <= 1'b0;
       x4_q     <= '0;
       y4_q     <= '0;
     end else begin
+      done_q <= done_o;
       if (done_o || abort_i) begin
         active_q <= 1'b0;
       end
@@ -112,7 +115,9 @@ module dy_qt_pu
     end
   end
 
-  assign done_o = free_done && active_q && !abort_i;
+  // Done may stay asserted for one more cycle, because the engine counts
+  // its last RDO response in the cycle after it arrives
+  assign done_o = free_done && (active_q || done_q) && !abort_i;
   assign idle_o = free_idle && !active_q;
 
 endmodule

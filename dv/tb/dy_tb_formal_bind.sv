@@ -342,6 +342,7 @@ module dy_tb_formal_bind
       logic     abort;
       logic     done;
       logic     active_q;
+      logic     done_q;
       dy_pos_t  x4_q;
       dy_pos_t  y4_q;
       dy_pos_t  pass_x4;
@@ -358,9 +359,11 @@ module dy_tb_formal_bind
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
           active_q <= 1'b0;
+          done_q   <= 1'b0;
           x4_q     <= '0;
           y4_q     <= '0;
         end else begin
+          done_q <= done;
           if (done || abort) begin
             active_q <= 1'b0;
           end
@@ -381,7 +384,7 @@ module dy_tb_formal_bind
                            && (pass.plane == PlaneY) && (pass.kind != PassChroma)
                            && (pass.x4 == pass_x4) && (pass.y4 == pass_y4));
       a_pu_done_active :
-      assert property (done |-> active_q && !abort);
+      assert property (done |-> (active_q || done_q) && !abort);
       a_pu_idle_inactive :
       assert property (u_quadtree.g_tile[t].u_tile.u_walk.g_pu[l].u_pu.idle_o |-> !active_q);
     end
