@@ -590,7 +590,9 @@ environment does.
 
 ``make formal`` runs the SymbiYosys harnesses of ``dv/formal``. Every prove
 task holds for all depths, and a task that ends undecided fails the target.
-The tasks are listed in the following table.
+The whole target takes about 23 CPU seconds (21.3 s user and 1.8 s system,
+measured with ``/usr/bin/time make formal``). The tasks are listed in the
+following table.
 
 ======================  ==================================================  ==========================
 Task                    Design and property                                 Engine
@@ -679,8 +681,8 @@ an engine offers passes only from its start to its  ``a_pu_pass_active``
 done or abort
 an engine's passes carry its tile, level, luma      ``a_pu_pass_fields``
 plane and the position given at its start
-done only while busy and not aborted, idle only     ``a_pu_done_active``,
-when not busy                                       ``a_pu_idle_inactive``
+done only while busy or in the cycle after a done,  ``a_pu_done_active``,
+never with an abort, and idle only when not busy    ``a_pu_idle_inactive``
 no open reopens the slot of a pass that waits in    ``a_no_reopen_under_pass`` in ``dy_sched``
 the scheduler's output register
 ==================================================  ==========================================
