@@ -692,7 +692,9 @@ The properties of section 7.1 run in the same bind file as
 ``a_pass_after_write`` and ``a_walk_open_commit``, on every tile with one bit
 per 4×4 block, cleared at the tile's CTU start. ``a_open_prefix_committed``
 checks the walk invariant that closes the induction: at a luma open, every
-in-picture block ahead of it in z-scan order is committed.
+in-picture block ahead of it in z-scan order is committed. With the bind file
+in place, the default list passes on the 8-bit variant (41 tests,
+``make test-tb-8b``). The 10-bit variant has not been run with it yet.
 
 7.3 Deliberate Test Bugs
 ------------------------
