@@ -273,9 +273,11 @@ last RDO response to commit offered                     1
 commit accepted to next open offered                    1
 ======================================================  ======
 
-The quadtree monitor prints the median of every step of the loop in the
-throughput runs of ``make test-tb-long``, and the medians of these four steps
-equal the table.
+The quadtree monitor prints every step of the loop in the throughput runs of
+``make test-tb-long``. In the 8-bit ``perf_4k_off`` run the medians of the
+last three steps equal the table. The first pass is taken after a median of
+10 cycles there, because the passes of the other tiles compete for the
+predictor.
 
 The walk opens the next 4×4 PU in the cycle after the commit, and a resolved
 node opens its next sibling two cycles after its commit or its split
@@ -327,9 +329,9 @@ offer in the shortlist's cycle. A PU engine offers its first pass in the
 cycle after the capture's done pulse (section 3.1), so ``open_done`` reaches
 no scheduler register.
 
-No path of the quadtree runs from an input port to an output port, and
-every output is driven from registers through the tile arbiters and the
-per-tile channel multiplexers.
+Every output of the quadtree is driven from registers through the tile
+arbiters and the per-tile channel multiplexers, so no path runs from an
+input port of the quadtree to an output port.
 
 4 RDO Datapath
 ==============
