@@ -7,7 +7,8 @@ include dv/tb/tests.mk
 include dv/mutants/mutants.mk
 
 .PHONY: test check-regs-header
-test: check-regs-header model-hevc test-unit test-tb test-tb-selftest
+# The top-level builds take longest, so make starts them first
+test: test-tb test-tb-selftest test-unit model-hevc check-regs-header
 
 check-regs-header:
 	$(PYTHON) sw/check_regs_header.py
