@@ -762,3 +762,25 @@ weights input to the weighted rate sum                −397 ps
 squared errors to the response output                 −534 ps
 ====================================================  ==============
 
+
+9 Port Paths
+============
+
+Every output of the fetch, the packer and the register block is driven from a
+register, a FIFO entry or a macro, so no combinational path runs from an input
+of these units to an output, and none of them lengthens a path between two
+other units. The fetch registers three outputs for this reason, as listed in
+the following table.
+
+=========================  ==================  ===================================
+Output                     Former input        Cost
+=========================  ==================  ===================================
+pruner claim (valid,       pruner's claim      the pruner sees the claim one cycle
+tile, width, height)       ready, geometry     later, before the CTU's first burst
+CTU valid                  pruner's CTU ready  one cycle of hand-over per CTU
+ARID                       job tag             none, the tag is static in a job
+=========================  ==================  ===================================
+
+Each of the three units is synthesized alone with 30 % of the cycle on every
+port by ``make synth-dy_fetch``, ``make synth-dy_packer`` and
+``make synth-dy_regs``.
