@@ -159,3 +159,55 @@ lists of control ports are in ``syn/pnr.mk``.
 Icarus ignores the ``ifnone`` edge-sensitive paths of the sequential cell
 models with a warning. They are delays only, and the check does not depend
 on timing.
+
+6 Results
+=========
+
+6.1 Layout
+----------
+
+The following table gives the state of each unit's layout. Cell counts are
+those of ``make synth-<unit>``. The flow's guide is about 18 GB for 60,000
+ASAP7 cells, and two heavy runs share the machine's 24 GB.
+
+=================  =========  =================================================
+Unit               Cells      Layout (``make pnr-<unit>``)
+=================  =========  =================================================
+``dy_sched``       2,199      see the summary of ``make pnr-dy_sched``
+``dy_regs``        18,893     did not finish: the kernel stopped detailed route
+                              for lack of memory at 8.2 GB, 55 minutes in,
+                              halfway through the first iteration with 1,403
+                              violations. Placement, clock tree and global
+                              route had finished with no setup or hold
+                              violation after repair.
+``dy_packer``      24,007     not run in the time available
+``dy_fetch``       64,420     not run, above the 60,000-cell guide
+``dy_pruner``      118,844    too large for this machine
+``dy_pred``        301,765    too large for this machine
+``dy_neighbor``    374,804    too large for this machine
+``dy_quadtree``    676,355    too large for this machine
+``dy_rdo``         not known  too large, never synthesized whole
+``dy_imd_10b``     about 3    not run; at the guide's rate it would need some
+                   million    900 GB
+=================  =========  =================================================
+
+6.2 Netlist reset check
+-----------------------
+
+``make reset-check-dy_regs`` and ``make reset-check-dy_sched`` pass on the
+synthesized netlists of their layout runs, with 3,100 and 21 control bits
+known on every cycle after reset. The packer's netlist was checked with the
+same testbench from a hierarchical synthesis outside a layout run
+(``make reset-check-dy_packer PNR_DIR=<folder>``), and its 34 control bits
+pass.
+
+6.3 Whole-design timing
+-----------------------
+
+``make sta-top`` has not run complete, because no netlist of ``dy_rdo``,
+``dy_neighbor`` or ``dy_quadtree`` was available. With those three left open
+(``STA_TOP_OPEN``), the other five units (about 530,000 cells) linked with no
+module defined twice and timed in 597 s at a peak of 1.7 GB. The worst slack
+was +21.9 ps inside the predictor, with no negative slack, and the worst path
+across a unit boundary had +424.0 ps (predictor to registers). Scaled by cell
+count, the whole design needs about 10 GB.
