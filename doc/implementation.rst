@@ -207,7 +207,9 @@ pass.
 ``make sta-top`` has not run complete, because no netlist of ``dy_rdo``,
 ``dy_neighbor`` or ``dy_quadtree`` was available. With those three left open
 (``STA_TOP_OPEN``), the other five units (about 530,000 cells) linked with no
-module defined twice and timed in 597 s at a peak of 1.7 GB. The worst slack
+module defined twice and timed in 597 s at a peak of 1.7 GB. The netlists of
+the fetch, pruner and predictor in that run were synthesized from RTL newer
+than this tree's, with the same ports. The worst slack
 was +21.9 ps inside the predictor, with no negative slack, and the worst path
 across a unit boundary had +424.0 ps (predictor to registers). Scaled by cell
 count, the whole design needs about 10 GB.
