@@ -213,3 +213,10 @@ than this tree's, with the same ports. The worst slack
 was +21.9 ps inside the predictor, with no negative slack, and the worst path
 across a unit boundary had +424.0 ps (predictor to registers). Scaled by cell
 count, the whole design needs about 10 GB.
+
+6.4 RDO datapath parts
+----------------------
+
+The part runs of section 2.1 and ``make rdo-parts`` have not been run yet, so
+apart from ``dy_rdo_xform_fwd32`` the RDO datapath has no synthesis figures,
+and ``make sta-top`` cannot use the joined netlist.
