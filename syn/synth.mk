@@ -127,7 +127,7 @@ synth-%:
 # ones run the same stimulus on every shape the design instantiates, and
 # their read data must match cycle for cycle.
 SYNTH_RAM_DIR := $(BUILD)/synth/ram
-SYNTH_RAM_SRC  = rtl/common/dy_ram_sp.sv rtl/common/dy_ram_1r1w.sv \
+SYNTH_RAM_SRC  = rtl/common/dy_ram_pkg.sv rtl/common/dy_ram_row_mux.sv rtl/common/dy_ram_sp.sv rtl/common/dy_ram_1r1w.sv \
                  syn/tb/dy_ram_sp_check.sv syn/tb/dy_ram_1r1w_check.sv syn/tb/dy_ram_map_tb.sv
 
 synth-ram:
