@@ -426,7 +426,11 @@ held edge samples after the decision.
 The request queue adds one cycle ahead of the issue, and the result
 registers of ``dy_rdo`` one cycle after the lane. A lone 4×4 therefore takes
 12 cycles from the request to the data beat and 14 cycles to the response,
-one and two cycles more than before the port registers. The RDO unit test
+one and two cycles more than before the port registers. The sum of the
+4×4 loop's steps in the 8-bit variant therefore grows from about 37 cycles
+(design review DR-20) to about 39, against the budget of 40. This sum is
+worked out from the earlier step figures and has not been measured on this
+design. The RDO unit test
 ``dr10`` (``make test-unit-rdo-8b`` and ``make test-unit-rdo-10b``)
 measures both in both variants. The unit test ``quad_burst`` requests 40
 4×4 TUs of all four tiles and all three planes on consecutive cycles, in
@@ -762,13 +766,20 @@ shift turns into exactly 4, and the result equals the specification's
 rounded right shift by ``b − u``. When ``u ≥ b`` the constant is 0 and the
 three low bits of the shifted product are 0, so the result is exact.
 
-Before the port registers were added, the whole fast path, including its
-queue, the rate estimate and the job tags of its ten stages, measured
-210,426 generic cells and 8,179 flops in the 10-bit variant
-(``make size-dy_rdo_fast``). Synthesized alone at 575 MHz
-(``make synth-dy_rdo_fast``, slow corner, 30 % of the cycle on every port),
-it took 181,023 cells (22,721 µm²) and did not meet timing. The worst
-setup slack of each path group is given in the following table.
+The whole fast path, including its queue, the rate estimate and the job
+tags of its twelve stages, measures 177,370 generic cells and 8,967 flops in
+the 10-bit variant (``make size-dy_rdo_fast``). Before the port registers
+were added it measured 210,426 cells and 8,179 flops. The saving comes from
+the short dequantization product and the error pass that the recon stage
+replaced.
+
+The re-timed fast path has not been timed. Its run of
+``make synth-dy_rdo_fast`` stopped at the 2,400 s limit of the synthesis
+script, in the ABC mapping step, so no slack is known for it. The earlier
+fast path, synthesized alone at 575 MHz (``make synth-dy_rdo_fast``, slow
+corner, 30 % of the cycle on every port), took 181,023 cells (22,721 µm²)
+and did not meet timing. Its worst setup slack of each path group is given
+in the following table.
 
 ====================================================  ==============
 Path group                                            Worst slack
