@@ -224,7 +224,7 @@ The findings are listed in the following table.
        behind a full queue and requires a 4×4 request to be taken in its
        first cycle. ``perf_4k_off`` and ``chain_nxn`` print the wait from
        shortlist to RDO request of 4×4 and 8×8 PUs in their ``PERF`` lines.
-     - ``dr20`` passes in the 8-bit variant
+     - ``dr20`` passes in both variants
    * - DR-21
      - low
      - Every 4×4 TU takes the fast path, so the small lane's transform
