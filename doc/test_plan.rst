@@ -326,7 +326,10 @@ of another tile. The 4×4 behind the 32×32 must return within 8 cycles of its
 latency alone.
 
 Every 4×4 TU takes the one-beat fast path. ``dr10`` requires its data beat
-11 cycles and its response 12 cycles after the request. ``quad_burst`` sends
+12 cycles and its response 14 cycles after the request. The fast path
+registers its inputs and its response for timing at 575 MHz, and the limits
+follow from that. The budget the block is held to is the 4×4 loop of 40
+cycles, which ``make test-tb-long`` reports. ``quad_burst`` sends
 40 luma and chroma 4×4 TUs of every tile back to back and requires 40 beats
 on 40 consecutive cycles. ``small_mix`` interleaves 4×4 and 8×8 TUs in the
 small lane, both back to back and spaced out, and ``reset_mid`` resets the

@@ -18,7 +18,8 @@ module dy_unit_rdo_tb;
   localparam int OrigLatency = 2;
   localparam int Watchdog = 20000;
   localparam int Dr10Margin = 8;
-  localparam int Dr10Limit = 12;  // lone 4x4, request to data beat and response
+  localparam int Dr10BeatLimit = 12;  // lone 4x4, request to data beat
+  localparam int Dr10Limit = 14;  // lone 4x4, request to response
 
   logic clk;
   logic rst_n;
@@ -579,9 +580,9 @@ module dy_unit_rdo_tb;
       alone = lane_latency[0][0];
       $display("dr10: 4x4 alone, last beat after %0d cycles, response after %0d cycles",
                beat_latency[0][0], alone);
-      if (beat_latency[0][0] > Dr10Limit || alone > Dr10Limit) begin
-        fail($sformatf("4x4 alone took %0d cycles to its beat and %0d to its response, limit %0d",
-                       beat_latency[0][0], alone, Dr10Limit));
+      if (beat_latency[0][0] > Dr10BeatLimit || alone > Dr10Limit) begin
+        fail($sformatf("4x4 alone took %0d cycles to its beat and %0d to its response, limits %0d and %0d",
+                       beat_latency[0][0], alone, Dr10BeatLimit, Dr10Limit));
       end
 
       lane_latency[0].delete();
