@@ -55,7 +55,7 @@ Run                            Module              Contents
 =============================  ==================  ==================================
 ``dy_rdo_xform_fwd32``,        ``dy_rdo_xform``    forward or inverse transform,
 ``_inv32``, ``_fwd8``,                             32-point (large lane) or 8-point
-``_inv8``                                          with the 4×4 DST (small lane)
+``_inv8``                                          (small lane)
 ``dy_rdo_quant``               ``dy_rdo_quant``    quantization and dequantization
 ``dy_rdo_rate_small``,         ``dy_rdo_rate``     rate estimate, 16 or 3 slots
 ``_large``

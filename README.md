@@ -49,13 +49,18 @@ APB.
 - Gradient-histogram mode pruner: Sobel gradients at 4 samples per cycle,
   direction bins by shift-and-add comparisons, 8×8 to 32×32 histograms and
   the top two modes per block, one pruner for the four tiles.
-- Candidate list of planar, DC, the two pruner modes and the three MPMs,
-  Hadamard SATD with mode bits, and RDO of one (8-bit) or two (10-bit)
-  shortlisted candidates per PU.
-- Two RDO lanes (4×4 and 8×8 TUs, 16×16 and 32×32 TUs), each with partial
-  butterfly transforms and its own result port of 16 samples per cycle. Every
-  4×4 TU takes a one-beat fast path of the small lane, which returns its
-  result 12 cycles after the request and accepts one TU per cycle.
+- Candidate list of exactly six modes per PU: planar, DC, the pruner modes
+  (mode 34 after a pruner mode of 2), the three MPMs, the adjacent modes of
+  the pruner modes and MPM 0, then modes 26, 10, 18, 2 and 34. Hadamard SATD
+  with mode bits, and RDO of one (8-bit) or two (10-bit) shortlisted
+  candidates per PU.
+- Predictor passes start on their first original word, so a long pass after
+  a short one does not wait for all its words.
+- Two RDO lanes (4×4 and 8×8 TUs, 16×16 and 32×32 TUs), each with its own
+  request port, partial butterfly transforms and its own result port of 16
+  samples per cycle. Every 4×4 TU takes a one-beat fast path of the small
+  lane, with registered ports, which returns its data beat 12 cycles and its
+  result 14 cycles after the request and accepts one TU per cycle.
 - Chroma decided per final CU between DM and planar, Cb and Cr together, and
   overlapping the luma of the next region of the same tile.
 - Early-termination thresholds per level and the running-sum stop, with
@@ -85,151 +90,174 @@ Both variants are built from the one configuration struct of `dy_pkg`.
 | `doc/interface.rst` | ports, registers, record formats, AXI behaviour, ordering |
 | `doc/microarchitecture.rst` | units and inter-unit channels |
 | `doc/design_review.rst` | review findings, fixes and the tests that cover them |
-| `doc/test_plan.rst` | what is tested where, the DCT bound, what is not covered |
+| `doc/test_plan.rst` | what is tested where, the DCT bound, the proofs, CI, what is not covered |
+| `doc/implementation.rst` | constraints, synthesis runs, whole-design timing, layout and the netlist reset check |
 | `sw/dy_imd_regs.h` | C register header |
 
 ## Build and test
 
 The test command is `make lint elab test coverage`. `.ci/run` installs
 ffmpeg, ccache and time (Debian) and NumPy and SciPy (PyPI, in a private
-environment under `build/`), runs it together with `make formal`, and then
-runs `make mutants`.
+environment under `build/`). It runs `make lint elab formal` beside
+`make test coverage`, then `make mutants` without the tests of the waived
+row. Each stage runs under a time-out of the time left before 7,200 s, a
+stage that cannot start or is cut fails the run, and the closing lines give
+the wall time and CPU seconds of each stage and of the whole run.
 
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang `-Wextra -Werror` on both variants |
 | `make elab` | Yosys (`read_slang`) elaboration of both variants: no latch, combinational loop, undriven or multiply driven net |
-| `make test` | register header check, model self-check, model streams decoded by ffmpeg, DCT bound, predictor, RDO and pruner unit tests, top-level tests and testbench self-tests, both variants, on testbenches built with line coverage |
+| `make test` | register header check, model self-check, model streams decoded by ffmpeg, DCT bound, predictor, RDO and pruner unit tests, top-level tests and testbench self-tests, both variants, on testbenches built once with line coverage and random initial state (`--x-assign unique --x-initial unique`), the reset tests from three initial states |
 | `make coverage` | line and branch coverage of `rtl/` over the default top-level list and the unit tests of both variants, per unit, with the exclusions of `dv/tb/coverage_exclusions.list`, and the covergroup bins |
-| `make formal` | SymbiYosys proof that the scheduler never starts a pass before its reference set is captured, and a cover run |
-| `make mutants` | the 30 deliberate one-line test bugs, each on a copy of the tree against its own short test list, or its equivalence proof where the row is proved |
+| `make formal` | SymbiYosys proofs that the scheduler starts a pass only from a captured reference slot, and that no luma pass starts before every neighbor block its reference set reads is committed, each with a cover run |
+| `make mutants` | the 30 deliberate one-line test bugs, applied to copies of the tree and run against each row's short test list, or its equivalence proof where the row is proved |
 | `make mutants-equiv` | the eqy proofs of the surviving rows |
-| `make test-tb-long` | longer top-level tests, `chain_random` on eight seeds and the throughput runs (outside CI) |
+| `make test-tb-long` | longer top-level tests, `chain_random` on eight seeds, the default list from two more initial states and the throughput runs (outside CI) |
 | `make test-rdcost` | summed RD cost against the model's exhaustive search (outside CI) |
 | `make size-<module>` | generic Yosys synthesis of one module, cells and flops (outside CI) |
 | `make synth`, `make synth-<run>` | OpenROAD-flow synthesis to ASAP7 and OpenSTA at 575 MHz, one run per unit or part under a time and memory limit, with a summary (outside CI) |
+| `make sta-top` | whole-design timing of `dy_imd_10b` in OpenSTA from the unit netlists of `make synth` (outside CI) |
+| `make pnr`, `make pnr-<unit>` | stock-flow layout of a unit through detailed route, with slow- and fast-corner timing, DRC, area and power read from the flow's reports (outside CI) |
+| `make reset-check-<unit>` | the synthesized netlist from X in Icarus, every listed control output known after reset (outside CI) |
 
 ## Measured results
 
 The figures below were measured on this tree unless a row says otherwise.
-Each names the make target that produced it. The throughput runs use
-3840×256 with four tiles, 150-cycle AXI latency and 25 % random TREADY low on
-both streams, and their steady-state window covers the CTU rows between the
-first row leaving both streams and the last row starting.
+Each names the make target that produced it. The throughput runs use four
+tiles, 150-cycle AXI latency and 25 % random TREADY low on both streams.
+`perf_4k_two_rows` is the requirements' own measurement, two CTU rows of a
+3840-wide picture averaged over the whole job. `perf_4k_off` and
+`perf_4k_never` use 3840×256, and their steady-state window covers the CTU
+rows between the first row leaving both streams and the last row starting.
 
 | Result | Target | 8-bit | 10-bit | Measured by |
 |---|---|---|---|---|
-| Default top-level tests bit-exact against the model (both streams, every beat) | all | 41 of 41 | 41 of 41 | `make test` |
-| Cycles per CTU, thresholds off, whole job / steady state | at most 4,600 | 2,929 / 2,914 | 2,975 / 2,930 | `make test-tb-long` (`perf_4k_off`) |
-| Same, thresholds on that never fire | at most 4,600 | 3,079 / 3,063 | 3,240 / 3,251 | `make test-tb-long` (`perf_4k_never`) |
-| Predictor busy in steady state, thresholds off / never firing | at least 85 % | 82.7 % / 79.8 % | 77.7 % / 70.9 % | `make test-tb-long` |
-| 4×4 loop, minimum / median / maximum cycles, thresholds off | 40 | 29 / 50 / 82 | 30 / 52 / 95 | `make test-tb-long` (`PERF` lines) |
-| Same, thresholds never firing | 40 | 29 / 43 / 82 | 30 / 45 / 94 | `make test-tb-long` |
-| Node resolution to the next 8×8 sibling, median / maximum cycles, thresholds off | 16 | 6 / 84 | 6 / 97 | `make test-tb-long` |
-| Node resolution to the next 16×16 sibling, median / maximum cycles, thresholds off | 16 | 9 / 362 | 10 / 1,323 | `make test-tb-long` |
-| Unsplit J known after the last child's commit (DR-11), thresholds off / never firing | never | 156 of 12,755 / 1,710 of 8,561 nodes | 750 of 9,936 / 2,076 of 6,895 nodes | `make test-tb-long` |
-| Longest predictor pass | 8 cycles | 8 | 8 | `make test-tb-long` |
-| RDO lane load, small / large lane, thresholds off | | 15 % / 23 % | 24 % / 36 % | `make test-tb-long` |
-| Lone 4×4 TU through the RDO datapath, request to data beat / response | 40 cycles for the whole 4×4 loop | 11 / 12 | 11 / 12 | RDO unit test `dr10` (`make test`) |
+| Default top-level tests bit-exact against the model (both streams, every beat) | all | CI_TB8 | CI_TB10 | `make test` |
+| Cycles per CTU, 3840×128, whole job / steady state | at most 4,600 | 3,447 / 3,455 | 3,709 / 3,732 | `make test-tb-long` (`perf_4k_two_rows`) |
+| Predictor busy in steady state, same run | at least 85 % | 92.2 % | 91.9 % | `make test-tb-long` (`perf_4k_two_rows`) |
+| Cycles per CTU, 3840×256, thresholds off, whole job / steady state | at most 4,600 | 3,411 / 3,401 | 3,705 / 3,706 | `make test-tb-long` (`perf_4k_off`) |
+| Same, thresholds on that never fire | at most 4,600 | 3,478 / 3,499 | 3,845 / 3,831 | `make test-tb-long` (`perf_4k_never`) |
+| Predictor busy in steady state, thresholds off / never firing | at least 85 % | 92.6 % / 92.3 % | 91.9 % / 89.8 % | `make test-tb-long` |
+| 4×4 loop, minimum / median / maximum cycles, thresholds off | 40 | 33 / 60 / 84 | 34 / 63 / 146 | `make test-tb-long` (`PERF` lines) |
+| Same, thresholds never firing | 40 | 33 / 47 / 85 | 34 / 51 / 253 | `make test-tb-long` |
+| Node resolution to the next 8×8 sibling, median / maximum cycles, thresholds off | 16 | 6 / 88 | 6 / 96 | `make test-tb-long` |
+| Node resolution to the next 16×16 sibling, median / maximum cycles, thresholds off | 16 | 9 / 323 | 9 / 534 | `make test-tb-long` |
+| Unsplit J known after the last child's commit (DR-11), thresholds off / never firing | never | 216 of 13,112 / 2,094 of 9,264 nodes | 436 of 12,935 / 2,392 of 9,686 nodes | `make test-tb-long` |
+| Longest predictor pass | 8 cycles | 10 | 10 | `make test-tb-long` |
+| Shortlist to first RDO request, 4×4, median / maximum cycles, thresholds off | | 1 / 7 | 1 / 113 | `make test-tb-long` |
+| RDO lane load, small / large lane, thresholds off | | 13 % / 20 % | 23 % / 32 % | `make test-tb-long` |
+| Lone 4×4 TU through the RDO datapath, request to data beat / response | 40 cycles for the whole 4×4 loop | 12 / 14 | 12 / 14 | RDO unit test `dr10` (`make test`) |
+| 4×4 request taken while the large lane's port is held | in its cycle | 0 cycles of wait | same | RDO unit test `dr20` (`make test`) |
 | RDO lanes at full rate together, beats on consecutive cycles | 16 samples per cycle per lane | 128 of 128 and 256 of 256 | same | RDO unit test `full_rate` (`make test`) |
-| Summed RD cost above the model's exhaustive search, per QP 22, 27, 32, 37 (earlier tree, same decision rules) | within 8 % | 5.3, 4.2, 2.9, 3.4 % | 4.9, 3.4, 2.6, 2.6 % | `make test-rdcost` (`rdcost`) |
+| Summed RD cost above the model's exhaustive search, per QP 22, 27, 32, 37 | within 8 % | 4.78, 3.54, 2.48, 3.40 % | 3.86, 2.64, 2.57, 2.78 % | `make test-rdcost` (`rdcost_model`) |
 | Model streams decoded by ffmpeg's HEVC decoder equal to the model's reconstruction | all | 45 of 45 pictures, both variants | | `make model-hevc` |
-| Scheduler proof | pass | unbounded proof (abc pdr) passes | same design | `make formal` |
-| Mutants | all killed or proved, at most two waived | 25 killed, M10, M27, M30 and M33 proved equivalent with eqy, M19 waived | | `make mutants` in `.ci/run` |
-| Whole `.ci/run`, 8 cores | under 30 minutes | 1,908 s: lint, elab, formal, test and coverage 1,042 s, mutants 865 s | | `.ci/run` |
-| Line and branch coverage of `rtl/`, both variants merged | 90 % | 100 % of lines, 99.6 % of branches, 204 points excluded | | `make coverage` |
+| Covergroup bins of the luma mode at each PU size, both variants merged | every bin | 140 of 140 over the default list | | `make coverage` |
+| Scheduler and commit proofs | pass | unbounded: abc pdr for the scheduler, k-induction for the commit proof | same design | `make formal` |
+| Mutants | all killed or proved, at most two waived | CI_MUT | | `make mutants` in `.ci/run` |
+| Whole `.ci/run`, wall time and CPU seconds, 8 cores | under 30 minutes and 8,000 CPU seconds | CI_TIME | | `.ci/run` |
+| Line and branch coverage of `rtl/`, both variants merged | 90 % | CI_COV | | `make coverage` |
 
-The RD-cost figures come from the tree before the latency work of this
-release. The decisions do not depend on timing, and every default and
-throughput test above matches the model bit for bit, so the figures carry
-over, but `make test-rdcost` was not repeated.
+The RD-cost figures come from `rdcost_model`, which runs the fast and the
+exhaustive search on the model alone. The design is bit-exact against the
+fast model in every default and throughput test above. The `rdcost` test,
+which also runs the pictures through the design, was not run on this tree.
 
 The following table gives the synthesis of each unit alone, 10-bit variant,
 slow corner, data pins only, before placement. The rows marked with an
-asterisk were synthesized on the tree before the latency work, whose RTL of
-that unit has changed since.
+asterisk were synthesized on an earlier tree, whose RTL of that unit has
+changed since.
 
 | Unit or part | Cells | Area (µm²) | Flops | Macros | Worst setup slack at 575 MHz | Measured by |
 |---|---|---|---|---|---|---|
 | `dy_regs` | 18,893 | 2,521 | 3,200 | 0 | +505.6 ps | `make synth-dy_regs` |
-| `dy_fetch` | 64,420 | 45,878 | 9,422 | 76 | −270.6 ps, input to output | `make synth-dy_fetch` |
-| `dy_pruner` | 116,662 | 19,284 | 14,570 | 9 | +525.8 ps | `make synth-dy_pruner` |
-| `dy_neighbor` * | 374,804 | 53,361 | 52,850 | 16 | +91.4 ps | `make synth-dy_neighbor` |
-| `dy_pred` * | 275,100 | 34,481 | 22,941 | 0 | +63.3 ps | `make synth-dy_pred` |
-| `dy_rdo_xform`, 32-point forward | 223,203 | 36,817 | 43,474 | 0 | +142.9 ps | `make synth-dy_rdo_xform_fwd32` |
-| `dy_rdo_fast` (4×4 fast path) | 181,023 | 22,721 | | | −534 ps | `make synth-dy_rdo_fast` |
-| `dy_quadtree` | 676,355 | 127,779 | 92,230 | 168 | −600.1 ps | `make synth-dy_quadtree` |
-| `dy_sched` | 2,199 | 258 | 125 | 0 | +184.2 ps | `make synth-dy_sched` |
-| `dy_packer` | 24,007 | 3,793 | 3,956 | 7 | +402.1 ps | `make synth-dy_packer` |
+| `dy_fetch` | 64,889 | 45,933 | 9,441 | 76 | +171.5 ps | `make synth-dy_fetch` |
+| `dy_pruner` | 118,844 | 19,459 | 14,570 | 9 | +476.4 ps | `make synth-dy_pruner` |
+| `dy_neighbor` | 395,126 | 55,684 | 54,238 | 16 | +15.0 ps | `make synth-dy_neighbor` |
+| `dy_pred` | 301,765 | 37,792 | 27,379 | 0 | +21.9 ps | `make synth-dy_pred` |
+| `dy_rdo_xform`, 32-point forward * | 223,203 | 36,817 | 43,474 | 0 | +142.9 ps | `make synth-dy_rdo_xform_fwd32` |
+| `dy_quadtree` | QT_ROW |
+| `dy_sched` | 2,199 | 258 | 125 | 0 | +134.1 ps | `make synth-dy_sched` |
+| `dy_packer` | 23,689 | 3,779 | 3,956 | 7 | +507.9 ps | `make synth-dy_packer` |
+
+The following table gives the layouts that have run, from `make pnr-<unit>`,
+at the slow (WC) and fast (BC) corners after detailed route.
+
+| Unit | Core area (µm²) | Utilization | Setup WNS, WC / BC | Hold WNS, WC / BC | Router violations | Power, WC | Measured by |
+|---|---|---|---|---|---|---|---|
+| `dy_sched` | 635.9 | 51 % | +65.4 / +687.5 ps | +19.1 / +44.7 ps | 0 | 0.60 mW | `make pnr-dy_sched` |
+
+The netlist reset check passes for `dy_sched` (21 control bits known on the
+32 cycles after reset, `make reset-check-dy_sched`) and `dy_regs` (3,100
+bits, `make reset-check-dy_regs`).
 
 ## Known issues
 
 Each line gives the issue and its reason. Failing tests that stay in the
 suite are listed in `dv/tb/known_issues.list`, and the run counts them apart.
 
-- Predictor busy is 70.9 to 82.7 % in steady state (target 85 %), so
-  `perf_4k_off` and `perf_4k_never` fail in both variants. The CTU period is
-  about 2,900 to 3,250 cycles, well inside 4,600, but it is still set by each
-  tile's chain of 4×4 loops and node resolutions rather than by the predictor.
-- The 4×4 loop has a median of 43 to 52 cycles (budget 40). In `cov_qp_sweep`,
-  a picture eight rows high where few PUs compete, the 8-bit median is 31
-  cycles and the minimum 29. The rest is queueing: the shortlist waits on the predictor pipeline (11 cycles from the
-  last pass), and RDO requests wait behind other tiles' requests at the
-  shared RDO request port.
-- Unsplit J arrives after the last child's commit (DR-11) for up to 59 % of
-  the 16×16 nodes in `perf_4k_never` (10-bit), and node resolution to the
-  next 16×16 sibling reaches 1,950 cycles there (budget 16). The children now
-  finish faster than a 16×16 unsplit TU, and the quadtree offers a large-lane
-  request only while fewer than three large jobs are in flight, so that a
-  large request never blocks 4×4 requests at the shared RDO request port
-  (DR-20). One request port per lane would remove the limit and was not
-  built.
-- The 4×4 fast path misses 575 MHz when synthesized alone by 44 to 67 ps in
-  its transform and dequantization stages and by up to 534 ps on its port
-  paths (prediction and original inputs, weights to the rate sum, squared
-  errors to the response), with 30 % of the cycle given to each port.
-- Synthesis is incomplete. `make synth` has figures for every unit except the
-  RDO datapath as a whole: `dy_rdo` was not run, and the small lane run was
-  stopped after 25 minutes. The whole design (`dy_imd_10b`) was not run.
-  The quadtree misses 575 MHz by 600 ps from the job descriptor input
-  (static while a job runs) to the scheduler's burst lock, by 458 ps on a new
-  input-to-output path from the shortlist to the RDO request, which leaves in
-  the shortlist's cycle, and by 349 ps from a tile's walk state to the commit
-  arbiter. The fetch misses by 271 ps on an input-to-output path that only a
-  whole-design run can judge. There is no
-  `make pnr` and no netlist reset check.
+- The 4×4 loop has a median of 47 to 64 cycles in the throughput runs
+  (budget 40), and a maximum of 253 cycles (10-bit, thresholds never
+  firing). With six candidates per PU the predictor is busy 90 to 92 % of
+  the cycles and sets the CTU period, so a 4×4 PU waits a median of 9 to 12
+  cycles (8-bit) for its first pass. The RDO part of the loop is 14 cycles, two more
+  than before, because the fast path registers its ports for timing.
+- The longest predictor pass is 10 cycles, against 8 in the plan. A pass
+  starts on its first original word and pauses while the MD store refuses a
+  later word, which removes the gap after a short pass. This change has not
+  been through a separate design review.
+- Node resolution to the next 16×16 sibling reaches 323 to 1,179 cycles
+  (budget 16), and unsplit J arrives after the last child's commit (DR-11)
+  for up to 2,392 of 9,686 nodes in `perf_4k_never` (10-bit). The
+  children of a 16×16 node finish before its unsplit TU returns from the
+  large lane, although the large lane now has its own request port.
+- `chain_nxn` fails its reach rule at seed 78 (8-bit, 404 of 812 8×8 nodes go
+  NxN) and seed 84 (10-bit, 495 of 992), just under the majority that the
+  test asks for. Every beat matches the model. The six-entry candidate list
+  moved these decisions.
+- Synthesis is incomplete on this tree. The quadtree's timing changes QT_ISSUE
+  The re-timed 4×4 fast path (`make synth-dy_rdo_fast`) stopped at its
+  2,400 s limit in ABC on a loaded machine, so it has no figure. The RDO
+  part runs and the lanes and `dy_rdo` whole were not run, so apart from the
+  32-point forward transform (earlier tree) the RDO datapath has no
+  synthesis figure. `make sta-top` ran only with `dy_neighbor`, `dy_rdo` and
+  `dy_quadtree` left open, on netlists from the working trees of this
+  release: worst slack +21.9 ps inside `dy_pred`, and the worst path that
+  crosses a unit boundary +424.0 ps (`u_pred` to `u_regs`).
+- Layout has completed for `dy_sched` only. The `dy_regs` layout was stopped
+  by the kernel for lack of memory in detailed route, while other heavy runs
+  shared the machine. `dy_packer` has not been laid out, and `dy_fetch`
+  (64,889 cells) is above the flow's guide of 60,000 cells for this
+  machine. The pruner, predictor, neighbor manager, quadtree and RDO
+  datapath are too large to lay out on a 24 GB machine, and the whole
+  design, about 3 million cells, would need several hundred GB.
 - The flow's limit on flop memories is raised from 4,096 to 4,864 bits for
   the pruner, the predictor and the top, because the pruner's 8×8 histogram
   accumulators (2 × 2,432 bits) and the predictor's reference-set queue (3 ×
   1,440 bits) are flop arrays by design and are read and written in parallel.
-- Area is above the plan. The 4×4 fast path takes 210,426 generic cells, and
-  the small lane's 4-point and DST transform blocks are still built although
-  no job reaches them (DR-21). The eight RDO transform instances take 1.47
-  million generic cells, and the large lane's engines are busy only a quarter
-  of the time for 32-point transforms.
-- Mode 34 is never chosen at the top level. The pruner maps the 45° edge to
-  mode 2, and an MPM is 34 only when a neighbor chose 34, so mode 34 is
-  covered by the predictor unit test only. `edge_modes` counts it but does
-  not require it.
-- The summed RD cost meets the 8 % target per QP, but single pictures do not:
-  smptehdbars is 20.6 % (8-bit) and 15.9 % (10-bit) above the exhaustive
-  search at QP 22, and testsrc2 10.6 % and 9.2 %.
+- Area is above the plan. The 4×4 fast path takes 177,370 generic cells, the
+  four small-lane transform instances 198,452 after the 4-point outputs and
+  the DST were removed (DR-21), and the large lane's engines are busy only a
+  fifth of the time.
+- The summed RD cost meets the 8 % target per QP, but single pictures do
+  not: smptehdbars is 17.0 % (8-bit) and 8.2 % (10-bit) above the exhaustive
+  search at QP 22, and testsrc2 8.9 % (8-bit) at QP 22.
 - The fetch's assertion that every RDO read hits a live region slot matches
   slots by z-order index, so it cannot tell region k from region k + 2 of a
   two-region CTU.
-- Coverage is 100 % of lines and 99.6 % of branches of `rtl/` after 204 excluded points (`make coverage`). Five branches stay unhit: the retire of a larger shortlist in the cycle of a 4×4 shortlist, two `open_done` else arms and a commit branch of the quadtree, and the bit saturation of the 4×4 fast path. Also, 32 covergroup bins stay empty, all of them
-  angular modes of 16×16 and 32×32 PUs, which the fast search does not choose
-  on the default pictures (listed in `dv/tb/coverage_issues.list`, printed as
-  known). Verilator 5.052 never counts a branch that ends in `return`, so 79
-  such points are excluded as unmeasured rather than covered.
+- CI_COVISSUE
 - M19 survives and is waived: the mutated bound also gathers column 16 of a
   16×16 TU, which the 16-point transform does not read. The proofs of M30 and
-  M19 are two-state with registers starting at zero.
+  M19 are two-state with registers starting at zero. The mutant table has no
+  rows yet in the RTL changed by this release (the candidate list, the RDO
+  request ports, the fast path's registers).
+- The commit proof covers the luma walk of one tile and one CTU. Chroma,
+  tiles 1 to 3 (proved at slot level only), line-buffer neighbors from
+  earlier CTUs and the sample values themselves are outside it.
+- Per variant, a few mode bins stay empty (8-bit: 16×16 mode 23 and 32×32
+  mode 6; 10-bit: 16×16 mode 26 and 32×32 mode 25). Every bin is hit with
+  both variants merged.
 - `chain_nxn` and `chain_reset` run at QP 16 and below in the 8-bit variant,
   because above that fewer than half of the 8×8 CUs of their content choose
   NxN.
-- `.ci/run` takes 1,908 s (32 minutes) on this 8-core machine, over the
-  30-minute limit: lint, elab, formal, test and coverage 1,042 s, the mutant
-  table 865 s. It used 11,919 CPU seconds, so a 2-core machine needs about
-  100 minutes. Line coverage makes the top-level testbench build and its runs
-  30 to 60 % slower.
+- CI_TIMEISSUE
