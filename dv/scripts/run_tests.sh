@@ -58,10 +58,12 @@ run_one() {
   [[ $status -eq 124 ]] && echo "$name $test seed $seed: wall-clock limit of ${limit}s" >> "$log"
 
   seed+="${init:+ init $init}"
+  rm -f "$log_dir/$run.known"
   if [[ $result == pass ]]; then
     echo "PASS  $name $test $seed $took"
   elif [[ -n "$known" ]] && known_failure "$test" "$log"; then
     echo "KNOWN $name $test $seed $took ($log)"
+    touch "$log_dir/$run.known"
   else
     echo "FAIL  $name $test $seed $took ($log)"
   fi > "$results/$index"
