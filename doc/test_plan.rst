@@ -473,7 +473,10 @@ covergroups of section 2 over the default top-level list and the unit tests
 of section 4, in both variants. The testbenches are built with Verilator's
 ``--coverage-line`` by default (``TB_COVERAGE=1``), and every test run writes
 its own coverage file, so the target reads the files left by the test targets
-and runs no test twice. ``dv/tb/coverage.vlt`` turns the points off in the
+and runs no test twice. A test that stops on an error writes no coverage
+file. When it failed as a listed known issue, ``run_tests.sh`` leaves a
+marker beside its log and the merge names the test and leaves it out.
+Any other missing file fails the target. ``dv/tb/coverage.vlt`` turns the points off in the
 testbench, the model and the simulator's library, so only ``rtl/`` is
 measured.
 

@@ -133,7 +133,7 @@ rows between the first row leaving both streams and the last row starting.
 
 | Result | Target | 8-bit | 10-bit | Measured by |
 |---|---|---|---|---|
-| Default top-level tests bit-exact against the model (both streams, every beat) | all | CI_TB8 | CI_TB10 | `make test` |
+| Default top-level tests bit-exact against the model (both streams, every beat) | all | 53 of 54 runs (44 test and seed pairs, five of them from three initial states), `chain_nxn` seed 78 listed | 53 of 54, `chain_nxn` seed 84 listed | `make test` |
 | Cycles per CTU, 3840×128, whole job / steady state | at most 4,600 | 3,447 / 3,455 | 3,709 / 3,732 | `make test-tb-long` (`perf_4k_two_rows`) |
 | Predictor busy in steady state, same run | at least 85 % | 92.2 % | 91.9 % | `make test-tb-long` (`perf_4k_two_rows`) |
 | Cycles per CTU, 3840×256, thresholds off, whole job / steady state | at most 4,600 | 3,411 / 3,401 | 3,705 / 3,706 | `make test-tb-long` (`perf_4k_off`) |
@@ -156,7 +156,7 @@ rows between the first row leaving both streams and the last row starting.
 | Scheduler and commit proofs | pass | unbounded: abc pdr for the scheduler, k-induction for the commit proof | same design | `make formal` |
 | Mutants | all killed or proved, at most two waived | CI_MUT | | `make mutants` in `.ci/run` |
 | Whole `.ci/run`, wall time and CPU seconds, 8 cores | under 30 minutes and 8,000 CPU seconds | CI_TIME | | `.ci/run` |
-| Line and branch coverage of `rtl/`, both variants merged | 90 % | CI_COV | | `make coverage` |
+| Line and branch coverage of `rtl/`, both variants merged | 90 % | 99.67 % of lines, 99.22 % of branches, 126 points excluded | | `make coverage` |
 
 The RD-cost figures come from `rdcost_model`, which runs the fast and the
 exhaustive search on the model alone. The design is bit-exact against the
@@ -245,7 +245,14 @@ suite are listed in `dv/tb/known_issues.list`, and the run counts them apart.
 - The fetch's assertion that every RDO read hits a live region slot matches
   slots by z-order index, so it cannot tell region k from region k + 2 of a
   two-region CTU.
-- CI_COVISSUE
+- Coverage is 99.67 % of lines and 99.22 % of branches of `rtl/` after 126
+  excluded points (`make coverage`), and every covergroup bin is hit. Unhit
+  are the retire of a larger shortlist in the cycle of a 4×4 shortlist, two
+  `open_done` else arms and a commit branch of the quadtree, the PU engine's
+  guard for an empty candidate list, which the six-entry list never gives,
+  and four lines and six branches of constant functions of `dy_rdo_xform`
+  that run at elaboration only. The coverage of a test that stops as a
+  listed known issue is not counted.
 - M19 survives and is waived: the mutated bound also gathers column 16 of a
   16×16 TU, which the 16-point transform does not read. The proofs of M30 and
   M19 are two-state with registers starting at zero. The mutant table has no
