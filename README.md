@@ -154,8 +154,8 @@ rows between the first row leaving both streams and the last row starting.
 | Model streams decoded by ffmpeg's HEVC decoder equal to the model's reconstruction | all | 45 of 45 pictures, both variants | | `make model-hevc` |
 | Covergroup bins of the luma mode at each PU size, both variants merged | every bin | 140 of 140 over the default list | | `make coverage` |
 | Scheduler and commit proofs | pass | unbounded: abc pdr for the scheduler, k-induction for the commit proof | same design | `make formal` |
-| Mutants | all killed or proved, at most two waived | CI_MUT | | `make mutants` in `.ci/run` |
-| Whole `.ci/run`, wall time and CPU seconds, 8 cores | under 30 minutes and 8,000 CPU seconds | CI_TIME | | `.ci/run` |
+| Mutants | all killed or proved, at most two waived | 25 killed, M10, M27, M30 and M33 proved equivalent with eqy, M19 waived | | `make mutants` in `.ci/run` |
+| Whole `.ci/run`, wall time and CPU seconds, 8 cores | under 30 minutes and 8,000 CPU seconds | 1,391 s and 7,488 CPU seconds: setup 22 s, lint, elab and formal 419 s (576 CPU seconds) beside test and coverage 807 s (4,900), mutants 562 s (1,990) | | `.ci/run` |
 | Line and branch coverage of `rtl/`, both variants merged | 90 % | 99.67 % of lines, 99.22 % of branches, 126 points excluded | | `make coverage` |
 
 The RD-cost figures come from `rdcost_model`, which runs the fast and the
@@ -176,7 +176,7 @@ changed since.
 | `dy_neighbor` | 395,126 | 55,684 | 54,238 | 16 | +15.0 ps | `make synth-dy_neighbor` |
 | `dy_pred` | 301,765 | 37,792 | 27,379 | 0 | +21.9 ps | `make synth-dy_pred` |
 | `dy_rdo_xform`, 32-point forward * | 223,203 | 36,817 | 43,474 | 0 | +142.9 ps | `make synth-dy_rdo_xform_fwd32` |
-| `dy_quadtree` | QT_ROW |
+| `dy_quadtree` * | 676,355 | 127,779 | 92,230 | 168 | −600.1 ps | `make synth-dy_quadtree` |
 | `dy_sched` | 2,199 | 258 | 125 | 0 | +134.1 ps | `make synth-dy_sched` |
 | `dy_packer` | 23,689 | 3,779 | 3,956 | 7 | +507.9 ps | `make synth-dy_packer` |
 
@@ -215,7 +215,12 @@ suite are listed in `dv/tb/known_issues.list`, and the run counts them apart.
   NxN) and seed 84 (10-bit, 495 of 992), just under the majority that the
   test asks for. Every beat matches the model. The six-entry candidate list
   moved these decisions.
-- Synthesis is incomplete on this tree. The quadtree's timing changes QT_ISSUE
+- Synthesis is incomplete on this tree. The quadtree's timing changes
+  (registered picture size, forced levels and candidate pick, RDO requests
+  from registers) have no figure: `make synth-dy_quadtree` stopped at its
+  2,400 s limit in ABC on a loaded machine, so the −600.1 ps in the table is
+  that of the earlier tree, from the job descriptor to the scheduler's burst
+  lock.
   The re-timed 4×4 fast path (`make synth-dy_rdo_fast`) stopped at its
   2,400 s limit in ABC on a loaded machine, so it has no figure. The RDO
   part runs and the lanes and `dy_rdo` whole were not run, so apart from the
@@ -267,4 +272,9 @@ suite are listed in `dv/tb/known_issues.list`, and the run counts them apart.
 - `chain_nxn` and `chain_reset` run at QP 16 and below in the 8-bit variant,
   because above that fewer than half of the 8×8 CUs of their content choose
   NxN.
-- CI_TIMEISSUE
+- `.ci/run` on a clean clone with an empty HOME took 1,391 s and 7,488 CPU
+  seconds on this 8-core machine, within both limits but with under 7 % to
+  spare on CPU. Its closing line counts the two listed `chain_nxn` runs as
+  failed, and the run passes. An equivalence proof whose inputs change
+  reruns in CI (up to about 1,000 CPU seconds for M10, M27, M30 and M33)
+  until `make mutants-equiv` records it again.
