@@ -173,7 +173,8 @@ ASAP7 cells, and two heavy runs share the machine's 24 GB.
 =================  =========  =================================================
 Unit               Cells      Layout (``make pnr-<unit>``)
 =================  =========  =================================================
-``dy_sched``       2,199      see the summary of ``make pnr-dy_sched``
+``dy_sched``       2,199      routed with no violation, slack met at both
+                              corners (see below)
 ``dy_regs``        18,893     did not finish: the kernel stopped detailed route
                               for lack of memory at 8.2 GB, 55 minutes in,
                               halfway through the first iteration with 1,403
@@ -190,6 +191,17 @@ Unit               Cells      Layout (``make pnr-<unit>``)
 ``dy_imd_10b``     about 3    not run; at the guide's rate it would need some
                    million    900 GB
 =================  =========  =================================================
+
+The following table gives the summary of ``make pnr-dy_sched``, which took
+2,529 s at a peak of 1.8 GB on two cores. The core is 635.9 µm², the cells
+take 327 µm² (51 % utilization), and the router left no violation.
+
+=======  ===============  ============  ==============  ============  ===========
+Corner   Setup WNS (ps)   Setup TNS     Hold WNS (ps)   Hold TNS      Power (W)
+=======  ===============  ============  ==============  ============  ===========
+WC       +65.4            0.0           +19.1           0.0           5.95e-04
+BC       +687.5           0.0           +44.7           0.0           9.40e-04
+=======  ===============  ============  ==============  ============  ===========
 
 6.2 Netlist reset check
 -----------------------
