@@ -28,6 +28,9 @@ export SYNTH_ARGS         = -noabc
 # Adders left to ABC
 export ADDER_MAP_FILE     =
 
+# Black boxes of the part runs lose their instance parameters
+export SYNTH_CANONICALIZE_TCL = $(DY_SYN_DIR)/blackbox_params.tcl
+
 # =============================================================================
 # Macros
 # =============================================================================

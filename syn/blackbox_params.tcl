@@ -1,0 +1,24 @@
+# =============================================================================
+# blackbox_params.tcl : drop parameters of black-box instances
+# =============================================================================
+
+# A black box keeps its instance parameters, and the flow writes them into
+# the netlist as #( ) overrides, which OpenSTA cannot read. The parameters
+# of every cell of a SYNTH_BLACKBOXES module are removed after elaboration.
+if {[info exists ::env(SYNTH_BLACKBOXES)] && $::env(SYNTH_BLACKBOXES) ne ""} {
+  set dump $::env(RESULTS_DIR)/blackbox_params.il
+  foreach module $::env(SYNTH_BLACKBOXES) {
+    tee -q -o $dump dump t:$module
+    set names {}
+    set handle [open $dump]
+    foreach line [split [read $handle] "\n"] {
+      if {[regexp {^\s*parameter\s+\\(\S+)\s} $line -> name]} {
+        lappend names $name
+      }
+    }
+    close $handle
+    foreach name [lsort -unique $names] {
+      setparam -unset $name t:$module
+    }
+  }
+}
