@@ -47,7 +47,7 @@ counts as a test error, so every test ends with its summary line.
 The whole job is randomized once per test, because ``randomize()`` is slow in
 Verilator. Stimulus inside a job uses ``$urandom`` seeded from ``+SEED``, and
 the simulator starts from random register contents
-(``+verilator+rand+reset+2`` on benches built for it, section 9.2). The reset pin starts high and falls 1 ps later,
+(``+verilator+rand+reset+2`` on benches built for it, section 10.2). The reset pin starts high and falls 1 ps later,
 so every asynchronous reset sees an edge.
 
 Reads outside the picture and the map are answered with 0xA5 bytes and
@@ -510,7 +510,6 @@ Rule                                       Points  Reason
 =========================================  ======  ===============================================
 Code between ```ifndef SYNTHESIS`` and     30      assertions and their helper logic, which are
 its ```endif``                                     not synthesized
-A branch that ends in ``return``           79      not counted by Verilator 5.052 (section 6.4)
 22 functions in ``dy_qt_store`` and the    61      called only for parameters, localparams and
 RDO transform units                                generate conditions, so evaluated at
                                                    elaboration
@@ -524,8 +523,6 @@ RDO transform units                                generate conditions, so evalu
 ``dy_nbr_tile``
 Upper clip of the λ index in               1       the CTU QP is already clipped to 51
 ``dy_qt_tile``                                     (specification section 8)
-Mode 34 bins of ``cg_luma`` and            6 bins  no luma candidate is mode 34 (section 9)
-``cg_chroma``
 =========================================  ======  ===============================================
 
 6.3 Results
@@ -761,10 +758,6 @@ The following checks are not in place yet:
   PUs in most size-by-mode bins (section 6.3), which
   ``dv/tb/coverage_issues.list`` lists. ``cov_angles`` was written for them
   and reaches one.
-* Mode 34 cannot be chosen at the top level. No pruner bin is 34, and no MPM
-  derived from a neighbor's mode is 34 unless that mode is 34, so mode 34
-  is exercised by the predictor unit test only. ``edge_modes`` counts it but
-  does not require it.
 * A child in flight when its parent resolves (DR-07), and chroma of one
   region overlapping luma of the next, are not visible at the ports.
   ``dr07_fire`` and ``chroma_overlap`` make them likely and check the output.
@@ -773,10 +766,10 @@ The following checks are not in place yet:
 * The unit testbenches run one PU or a few requests at a time on one tile's
   buffers and do not interleave tiles.
 
-9 Continuous Integration
-========================
+10 Continuous Integration
+=========================
 
-9.1 Stages
+10.1 Stages
 ----------
 
 ``.ci/run`` installs the packages it needs and then runs the stages of the
@@ -801,7 +794,7 @@ setup     Debian packages and a private Python        nothing
 checks    ``make lint elab formal``                   test
 test      ``make test coverage``                      checks
 mutants   ``make mutants`` with the waived row's      nothing, after test
-          tests left out (section 9.3)
+          tests left out (section 10.3)
 ========  ==========================================  ===================================
 
 Every testbench is built once, with line coverage, and the test lists and
@@ -816,7 +809,7 @@ loaded shared machine. The model's self-check runs once, in the run
 of ``make model-hevc`` that also writes the streams for ffmpeg, and
 ``make model-selftest`` runs it alone.
 
-9.2 Random Initial State
+10.2 Random Initial State
 ------------------------
 
 Every bench is built with ``--x-assign unique --x-initial unique``, and every
@@ -833,7 +826,7 @@ in both variants. ``make test-tb-long`` runs every other test of the default
 list from the two further initial states, 1,000 and 2,000 above its seed, so
 that with ``make test`` every default test runs from three.
 
-9.3 Mutant Runs
+10.3 Mutant Runs
 ---------------
 
 The mutant copies are built with the flags of the product's own benches, so
@@ -856,7 +849,7 @@ which are the proof file, the table row and every design file that the proof
 reads. The digest changes with any change of those files, and the proof then
 runs again in CI.
 
-9.4 Checks Outside CI
+10.4 Checks Outside CI
 ---------------------
 
 The following checks were part of CI before its cost was cut and are now run

@@ -34,6 +34,11 @@ flow_args=(
 [ -n "${SYNTH_MEMORY_BITS:-}" ] && flow_args+=(SYNTH_MEMORY_MAX_BITS="$SYNTH_MEMORY_BITS")
 [ -n "${SYNTH_BLACKBOX_LIST:-}" ] && flow_args+=(SYNTH_BLACKBOXES="$SYNTH_BLACKBOX_LIST")
 
+# The flow's database step needs a LEF view of every black box, so a run
+# with black boxes stops at the netlist, which is all that is timed here
+target=synth
+[ -n "${SYNTH_BLACKBOX_LIST:-}" ] && target=$results/1_2_yosys.v
+
 fail() {
   printf '%-24s FAILED  %s\n' "$run" "$1" | tee "$summary"
   exit 1
@@ -53,7 +58,7 @@ mkdir -p "$dir"
   ulimit -s 1048576
   ulimit -v "$memory_kb"
   YOSYS_MAX_THREADS=1 /usr/bin/time -v -o "$dir/time.txt" \
-    timeout "$timeout_s" make "${flow_args[@]}" synth
+    timeout "$timeout_s" make "${flow_args[@]}" "$target"
 ) > "$dir/flow.log" 2>&1
 status=$?
 
