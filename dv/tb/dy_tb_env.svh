@@ -785,6 +785,11 @@ class dy_tb_env;
       error($sformatf("%0d expected packets never arrived", scoreboard.expected_left()));
     end
     scoreboard.cross_check();
+
+    // The next job replaces the scoreboard, so its errors are kept here
+    errors += scoreboard.errors + scoreboard.records.errors;
+    scoreboard.errors         = 0;
+    scoreboard.records.errors = 0;
   endtask
 
   task run_job(output bit done, input int unsigned cut_after = 0);
