@@ -15,7 +15,14 @@ later changes that added the mode pruner, one RDO result port per lane and
 the overlap of chroma with the next region's luma, and DR-20 to DR-22 from
 the review of the shorter 4×4 loop: the 4×4 fast path of the RDO datapath
 (microarchitecture document, section 4.1), the earlier open done of the
-neighbor manager and the earlier grant of the scheduler. Test names refer to ``dv/tb/tests.list``
+neighbor manager and the earlier grant of the scheduler. DR-23 to DR-27 come
+from a review of four later changes from the documents alone: passes that
+start on their first original word, the six-entry candidate list, one RDO
+request port per lane with the registered ports of the fast path, and the
+registered picture size, forced levels and candidate pick of the quadtree.
+That review found no fault in the paused passes, the candidate list (every
+combination of pruner and neighbor modes gives six distinct modes), the
+held-set write ports or the quadtree registers. Test names refer to ``dv/tb/tests.list``
 (``make test``), ``dv/tb/tests_long.list`` (``make test-tb-long``) and the
 unit test lists.
 
@@ -121,7 +128,8 @@ The findings are listed in the following table.
        loop by about 236 cycles.
      - Two RDO lanes, small TUs and large TUs, results matched by tag.
      - RDO unit test ``dr10``
-     - passes, but a lone 4×4 takes 56 cycles (known issue)
+     - passes; a lone 4×4 TU takes 12 cycles to its data beat and 14 to its
+       response
    * - DR-11
      - medium
      - 8×8 unsplit passes in the background class deliver their cost 90 to 170
@@ -130,7 +138,8 @@ The findings are listed in the following table.
        cycles.
      - ``perf_4k_off`` and ``perf_4k_never`` count late unsplit costs through
        the quadtree monitor
-     - none late (see README results)
+     - fails: 216 to 2,392 nodes per run are late (README results, known
+       issue)
    * - DR-12
      - medium
      - With 17 CTU columns in four tiles, tile 2 runs ahead of tile 3 without
@@ -212,9 +221,9 @@ The findings are listed in the following table.
      - passes
    * - DR-20
      - medium
-     - With the fast path, the 4×4 loop adds up to about 37 cycles in the
-       8-bit variant (the step latencies that ``chain_nxn`` prints, with 12
-       cycles of RDO in place of 56), three below the budget of 40. The 4×4
+     - With the fast path, the 4×4 loop adds up to 33 cycles in the 8-bit
+       variant (the step tables of microarchitecture sections 3.2, 4.1 and
+       6, from the done pulse of an open), seven below the budget of 40. The 4×4
        request still shares the RDO request port. When the large lane runs
        tile B's 32×32 TU and tile C's chroma of a 32×32 CU issues its four
        16×16 requests, two fill the large queue and the third waits at the
@@ -256,4 +265,82 @@ The findings are listed in the following table.
        ready bit, which is set in the cycle after ``open_done``, so the first
        pass reads the slot no earlier than the cycle after its write.
      - ``chain_random`` seeds 64 and 68, ``chain_fire`` seed 74
+     - closed
+   * - DR-23
+     - medium
+     - A pass that pauses twice lasts 10 cycles. If such a pass issues its
+       first beat in the cycle in which a 4×4 PU's first pass is taken, that
+       pass issues 9 cycles late, and the loop takes 42 cycles with no other
+       4×4 PU and nothing queued in the predictor. With the plan's limit of 8
+       cycles the same case takes exactly 40. The documents give no bound on
+       the pause, so the 10 cycles of the README are the longest seen in one
+       run, not a limit, and DR-11's fix (passes of at most 8 cycles) no
+       longer holds.
+     - None yet. A bound on the pause, or a larger loop budget, is a design
+       change that has not been made.
+     - The throughput runs report the longest pass but check no bound. A
+       predictor unit test that refuses MD-store words should measure the
+       longest pass against the bound once one is set.
+     - open, listed in the README's known issues
+   * - DR-24
+     - medium
+     - The scheduler's chain priority acts only ahead of the predictor's
+       three-entry context FIFO (sections 3.1 and 6). Tile B's 16×16 node
+       offers its six 8-beat RMD passes in the background class while tile A
+       runs the only 4×4 loop. Tile B's first pass issues and the next three
+       fill the FIFO, so tile A's first 4×4 pass is taken when the second one
+       starts and issues after the fourth. The loop takes 64 cycles, or 72
+       when the passes pause to 10 cycles. With two of tile B's passes
+       queued ahead of it instead of three it takes 56. This holds if the predictor
+       accepts a pass whenever its FIFO has room, which section 6 implies
+       and no section limits. The measured median loop of 60 (8-bit,
+       ``perf_4k_off``) exceeds the step sum by 27 cycles, and only 9 of them
+       come before the first pass is taken.
+     - None yet. Limiting what the predictor may queue ahead of a chain
+       pass is a design change that has not been made.
+     - Should be covered by a predictor unit test with 8-beat passes queued
+       ahead of a 4×4 pass that limits the cycles from accept to issue, and
+       by ``PERF`` lines that split the loop's wait at the first pass taken.
+     - open, listed in the README's known issues
+   * - DR-25
+     - medium
+     - The DR-20 case (a 4×4 request held for up to 64 cycles) is not gone at
+       the top level. In the 10-bit ``perf_4k_off`` run a 4×4 shortlist waits
+       up to 113 cycles for its first RDO request, where the chain timing
+       table of section 3.2 gives 1 cycle. With one request port per lane
+       the documents name only the bank claim of section 3.3 between the two,
+       so the wait is not explained. The 8-bit maximum is 7.
+     - None yet, because the documents do not show the cause.
+     - ``perf_4k_off`` prints the wait but has no limit for it. ``dr20``
+       tests the RDO datapath alone and cannot see waits in the quadtree.
+     - open, listed in the README's known issues
+   * - DR-26
+     - low
+     - The status column of the design review disagrees with the measured
+       results. DR-10 says a lone 4×4 takes 56 cycles, while ``dr10``
+       requires 12 and 14 and passes. DR-11 says no unsplit J is late, while
+       the throughput runs count 216 to 2,392 late nodes per run. DR-20
+       gives a loop of about 37 cycles, and microarchitecture section 4.1
+       about 39, while the step tables add up to 33, the measured minimum.
+     - Set DR-10 to the 12 and 14 cycles, DR-11 to the late counts of the
+       README with the status fails, and the estimates of DR-20 and section
+       4.1 to the step sum.
+     - The README results of ``make test-tb-long`` and ``dr10``
+     - closed
+   * - DR-27
+     - low
+     - The test plan predates the six-entry list. Section 6.2 still excludes
+       the mode-34 bins as unreachable, and section 9 says mode 34 cannot be
+       chosen at the top level. Specification section 3.2 offers mode 34
+       (P0 = 2 gives the list 0, 1, 2, 34 and two more), the exclusion list
+       no longer holds the rule, and the README counts 140 of 140 luma bins.
+       Section 6.3 gives 177 excluded points and 223 of 255 bins, while the
+       README gives 126 points and every bin. The RD-cost table of section 2
+       differs from the README at every QP (8-bit QP 22: 5.28 % against
+       4.78 %). Section 9 also says the unit testbenches do not interleave
+       tiles, although ``quad_burst`` does.
+     - Refresh sections 2, 6.2, 6.3 and 9 of the test plan from ``make
+       coverage`` and ``make test-rdcost`` on this tree.
+     - ``make coverage`` fails when an excluded bin is hit, so the exclusion
+       list itself is right.
      - closed

@@ -518,11 +518,10 @@ held edge samples after the decision.
 The request queue adds one cycle ahead of the issue, and the result
 registers of ``dy_rdo`` one cycle after the lane. A lone 4×4 therefore takes
 12 cycles from the request to the data beat and 14 cycles to the response,
-one and two cycles more than before the port registers. The sum of the
-4×4 loop's steps in the 8-bit variant therefore grows from about 37 cycles
-(design review DR-20) to about 39, against the budget of 40. This sum is
-worked out from the earlier step figures and has not been measured on this
-design. The RDO unit test
+one and two cycles more than before the port registers. The 4×4 loop's
+steps then add up to 33 cycles in the 8-bit variant and 34 in the 10-bit
+variant, counted from the done pulse of an open (design review DR-26), which
+equals the shortest loop measured by ``make test-tb-long``. The RDO unit test
 ``dr10`` (``make test-unit-rdo-8b`` and ``make test-unit-rdo-10b``)
 measures both in both variants. The unit test ``quad_burst`` requests 40
 4×4 TUs of all four tiles and all three planes on consecutive cycles, in
