@@ -124,10 +124,14 @@ run_one() {
 
   # A switched row runs on the shared copy with its switch on, any other row
   # on a copy of its own. A changed declaration reaches the model's header,
-  # so such a copy misses the compiler cache on every file and is compiled
-  # without optimization, which costs less than the slower test.
-  local tree=$work args="" opt=""
-  [[ "$old" =~ ^(localparam|parameter)[[:space:]] ]] && opt=-O0
+  # so such a copy misses the compiler cache on every file. Its model code is
+  # compiled without optimization, which costs less than the slower test,
+  # and without line coverage, which only counts and is never read from a
+  # mutant run. Its C++ goes to the compiler in four files rather than one
+  # per generated file, because each compile first loads a precompiled
+  # header of over 100 MB.
+  local tree=$work args="" flags=()
+  [[ "$old" =~ ^(localparam|parameter)[[:space:]] ]] && flags=(TB_OPT_FAST=-O0 TB_COVERAGE= TB_GROUPS=4)
   if [[ "$switched" == *" $id "* ]]; then
     tree=$shared
     args="+MUTANT=$((10#${id#M}))"
@@ -174,7 +178,7 @@ run_one() {
         return
       fi
     elif [[ "$built" != *" $bench "* ]]; then
-      if ! make -C "$work" "$target" TB_JOBS="$build_jobs" TB_OPT="$opt" >> "$work/build.log" 2>&1; then
+      if ! make -C "$work" "$target" TB_JOBS="$build_jobs" "${flags[@]}" >> "$work/build.log" 2>&1; then
         echo "$id build-error $((SECONDS - start)) s" > "$results/$id"
         return
       fi

@@ -7,12 +7,15 @@ TB_JOBS        ?= 4
 TB_OPT         ?=
 TB_OPT_FAST    ?= -O1
 TB_COVERAGE    ?= 1
+TB_GROUPS      ?= 0
 
 # The model's fast-path C++ is compiled at -O1, because gcc 12 at Verilator's
 # default -Os spends minutes on some of the large evaluation functions, and
 # the build then costs more than the test lists. TB_OPT sets every level.
+# Each generated file is compiled on its own (TB_GROUPS 0), so that a mutant
+# copy finds every file that its line leaves unchanged in the compiler cache.
 TB_FLAGS        = --binary --timing --assert --coverage-user -Wno-fatal -Wno-lint -Wno-style \
-                  --x-assign unique --x-initial unique --output-groups 0 \
+                  --x-assign unique --x-initial unique --output-groups $(TB_GROUPS) \
                   $(if $(TB_COVERAGE),--coverage-line dv/tb/coverage.vlt) \
                   -j $(TB_JOBS) $(if $(TB_OPT),$(foreach opt,FAST SLOW GLOBAL,-MAKEFLAGS OPT_$(opt)=$(TB_OPT)), \
                   -MAKEFLAGS OPT_FAST=$(TB_OPT_FAST))
