@@ -123,6 +123,14 @@ unit-build-pruner-%:
 	  $(TB_MODEL) dv/unit/pruner/dy_unit_pruner_tb.sv -Mdir $(TB_BUILD)/unit_pruner_$* \
 	  -o dy_unit_pruner_$*
 
+# Every bench compiles the same Verilator runtime objects, which the compiler
+# cache serves once one bench has stored them. The unit benches verilate in
+# seconds, so in make test they would all compile these objects at once.
+# There the others wait for the 8-bit pruner bench.
+UNIT_BUILDS   := $(foreach unit,pred rdo pruner,$(addprefix unit-build-$(unit)-,$(VARIANTS)))
+UNIT_RUNTIME  := $(if $(filter test test-unit coverage,$(MAKECMDGOALS)),unit-build-pruner-8b)
+$(filter-out $(UNIT_RUNTIME),$(UNIT_BUILDS)): | $(UNIT_RUNTIME)
+
 test-unit: test-dct $(foreach unit,pred rdo pruner,$(addprefix test-unit-$(unit)-,$(VARIANTS)))
 
 test-unit-pred-%: unit-build-pred-%
