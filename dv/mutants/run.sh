@@ -269,7 +269,9 @@ first_test() {
 # The product's own benches fill the compiler cache for the copies. A bench
 # whose binary is older than any tracked file is built again first, in the
 # product's build folder, as make test would build it. The shared copy's
-# benches build after them.
+# benches build after them. Its switch package changes the model's header,
+# so they miss the cache on every file like a changed declaration, and are
+# built without line coverage and with their C++ in 16 compiler inputs.
 reference_pid=""
 if [[ -z "${MUTANT_CHECK:-}" ]]; then
   benches=$(while IFS=$'\t' read -r rank id unit file line old new tests; do
@@ -296,7 +298,8 @@ if [[ -z "${MUTANT_CHECK:-}" ]]; then
     done
     [[ ${#shared_targets[@]} -gt 0 ]] || exit 0
     start=$SECONDS
-    make -C "$shared" -j"$jobs" -k "${shared_targets[@]}" TB_JOBS="$jobs" > "$root/shared.log" 2>&1
+    make -C "$shared" -j"$jobs" -k "${shared_targets[@]}" TB_JOBS="$jobs" TB_COVERAGE= TB_GROUPS=16 \
+      > "$root/shared.log" 2>&1
     echo "shared copy builds took $((SECONDS - start)) s"
     for bench in $shared_benches; do
       read -r _ binary < <(bench_build "$bench")
