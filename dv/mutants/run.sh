@@ -124,10 +124,14 @@ run_one() {
 
   # A switched row runs on the shared copy with its switch on, any other row
   # on a copy of its own. A changed declaration reaches the model's header,
-  # so such a copy misses the compiler cache on every file and is compiled
-  # without optimization, which costs less than the slower test.
-  local tree=$work args="" opt=""
-  [[ "$old" =~ ^(localparam|parameter)[[:space:]] ]] && opt=-O0
+  # so such a copy misses the compiler cache on every file. Its model code is
+  # compiled without optimization, which costs less than the slower test,
+  # and without line coverage, which only counts and is never read from a
+  # mutant run. Its C++ goes to the compiler in four files rather than one
+  # per generated file, because each compile first loads a precompiled
+  # header of over 100 MB.
+  local tree=$work args="" flags=()
+  [[ "$old" =~ ^(localparam|parameter)[[:space:]] ]] && flags=(TB_OPT_FAST=-O0 TB_COVERAGE= TB_GROUPS=4)
   if [[ "$switched" == *" $id "* ]]; then
     tree=$shared
     args="+MUTANT=$((10#${id#M}))"
@@ -174,7 +178,7 @@ run_one() {
         return
       fi
     elif [[ "$built" != *" $bench "* ]]; then
-      if ! make -C "$work" "$target" TB_JOBS="$build_jobs" TB_OPT="$opt" >> "$work/build.log" 2>&1; then
+      if ! make -C "$work" "$target" TB_JOBS="$build_jobs" "${flags[@]}" >> "$work/build.log" 2>&1; then
         echo "$id build-error $((SECONDS - start)) s" > "$results/$id"
         return
       fi
@@ -265,7 +269,9 @@ first_test() {
 # The product's own benches fill the compiler cache for the copies. A bench
 # whose binary is older than any tracked file is built again first, in the
 # product's build folder, as make test would build it. The shared copy's
-# benches build after them.
+# benches build after them. Its switch package changes the model's header,
+# so they miss the cache on every file like a changed declaration, and are
+# built without line coverage and with their C++ in 16 compiler inputs.
 reference_pid=""
 if [[ -z "${MUTANT_CHECK:-}" ]]; then
   benches=$(while IFS=$'\t' read -r rank id unit file line old new tests; do
@@ -292,7 +298,8 @@ if [[ -z "${MUTANT_CHECK:-}" ]]; then
     done
     [[ ${#shared_targets[@]} -gt 0 ]] || exit 0
     start=$SECONDS
-    make -C "$shared" -j"$jobs" -k "${shared_targets[@]}" TB_JOBS="$jobs" > "$root/shared.log" 2>&1
+    make -C "$shared" -j"$jobs" -k "${shared_targets[@]}" TB_JOBS="$jobs" TB_COVERAGE= TB_GROUPS=16 \
+      > "$root/shared.log" 2>&1
     echo "shared copy builds took $((SECONDS - start)) s"
     for bench in $shared_benches; do
       read -r _ binary < <(bench_build "$bench")
