@@ -805,7 +805,9 @@ changes. The fast-path C++ is compiled at ``-O1`` (``TB_OPT_FAST``) rather
 than Verilator's default ``-Os``. The 8-bit testbench took 2,201 CPU seconds
 to build at ``-Os`` from an empty cache, and one of its 3 MB evaluation files
 took 11.5 s at ``-O1`` and more than 185 s at ``-Os``, both measured on the
-loaded shared machine. The model's self-check runs once, in the run
+loaded shared machine. In ``make test`` the unit benches wait for the 8-bit
+pruner bench, which stores the Verilator runtime objects in the compiler
+cache. The model's self-check runs once, in the run
 of ``make model-hevc`` that also writes the streams for ffmpeg, and
 ``make model-selftest`` runs it alone.
 
@@ -829,19 +831,24 @@ that with ``make test`` every default test runs from three.
 10.3 Mutant Runs
 ---------------
 
-The mutant copies are built with the flags of the product's own benches, so
-the compiler cache filled by the test stage serves every file that a mutated
-line leaves unchanged. A row whose fault is a choice between two expressions
+Copies of their own are built with the flags of the product's own benches,
+so the compiler cache filled by the test stage serves every file that a
+mutated line leaves unchanged. A row whose fault is a choice between two expressions
 (an assignment, a condition or a parenthesized term) is not given a copy of
 its own. ``dv/mutants/switch.py`` puts it in one shared copy behind its own
 switch (``+MUTANT=N``, off by default), and each bench of that copy is
 verilated and compiled once for all such rows. Each shared bench must pass
 the first test that its rows run with every switch off, or its rows fail.
-A row whose line declares a constant or a loop bound gets its own copy, and
-so does a row that is alone on its first bench. A copy whose line declares a
-constant is compiled without optimization, because the constant reaches the
-model's header and every file misses the cache. The details are in
-``dv/mutants/README.rst``.
+A row whose line declares a constant or a loop bound, or sets a parameter
+of an instance, gets its own copy, and so does a row that is alone on its
+first bench. A copy whose line declares a constant or sets a parameter, and
+the shared copy, whose switch package changes the model's header in the same
+way, miss the cache on every file. They are built without line coverage,
+which only counts and is never read from a mutant run, and with their C++
+joined into a few compiler inputs (``TB_GROUPS``, 4 and 16), because each
+compile first loads a precompiled header of over 100 MB. The model code of a
+copy whose line declares a constant or sets a parameter is also compiled
+without optimization. The details are in ``dv/mutants/README.rst``.
 
 A proved row runs its eqy proof in CI unless ``dv/mutants/equiv/proved.list``
 holds a passing result of the same proof with the same digest of its inputs,

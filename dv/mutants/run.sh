@@ -132,6 +132,15 @@ run_one() {
   # header of over 100 MB.
   local tree=$work args="" flags=()
   [[ "$old" =~ ^(localparam|parameter)[[:space:]] ]] && flags=(TB_OPT_FAST=-O0 TB_COVERAGE= TB_GROUPS=4)
+
+  # A parameter of an instance (a line inside its #( ) list) changes the
+  # header in the same way
+  awk -v n="$found" 'NR < n {
+      sub(/\/\/.*/, ""); sub(/[ \t]+$/, "")
+      if ($0 ~ /#[ \t]*\($/) inside = 1
+      else if ($0 ~ /(\)[ \t]*[A-Za-z_0-9]+[ \t]*\(|;)$/) inside = 0
+    }
+    END { exit !inside }' "$file" && flags=(TB_OPT_FAST=-O0 TB_COVERAGE= TB_GROUPS=4)
   if [[ "$switched" == *" $id "* ]]; then
     tree=$shared
     args="+MUTANT=$((10#${id#M}))"
