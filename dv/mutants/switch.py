@@ -103,6 +103,17 @@ def switch(old, new, cond):
     return f"{head}({cond}) ? ({rhs_new}) : ({rhs_old});"
 
 
+def in_parameter_list(lines, index):
+    """True when line index holds a connection of a #( ) parameter list"""
+    for back in range(index - 1, -1, -1):
+        text = lines[back].split("//")[0].rstrip()
+        if re.search(r"#\s*\($", text):
+            return True
+        if re.search(r"(\)\s*\w+\s*\(|;)$", text):
+            return False
+    return False
+
+
 def main():
     root = sys.argv[1]
     edits = {}
@@ -120,7 +131,8 @@ def main():
             lines = handle.readlines()
         for line, old, text, ident in changes:
             current = lines[line - 1]
-            if current.strip() != old:
+            # A parameter value must be constant, so it cannot be switched
+            if current.strip() != old or in_parameter_list(lines, line - 1):
                 print(f"{ident} plain")
                 continue
             indent = current[:len(current) - len(current.lstrip())]
