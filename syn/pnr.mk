@@ -51,6 +51,10 @@ reset_zero_dy_fetch   = start_i axi_rsp_i[0] ctu_release_i prune_claim_ready_i p
 reset_check_dy_fetch  = axi_req_o[1:0] ctu_valid_o prune_claim_valid_o prune_wr_valid_o \
                         prune_filled_o orig_region_ready_o orig_next_ready_o md_req_ready_o \
                         md_rsp_valid_o axi_error_o
+# The pruner's rd_rsp_o is read data, sampled only in the cycle after a read
+# request, so it is not a control output
+reset_zero_dy_pruner  = start_i claim_valid_i wr_valid_i filled_i ctu_done_i rd_valid_i
+reset_check_dy_pruner = claim_ready_o ctu_ready_o
 
 reset-check: $(addprefix reset-check-,$(PNR_UNITS))
 
@@ -68,3 +72,68 @@ reset-check-%:
 	  { tail -20 $(PNR_DIR)/$*/reset/build.log; echo "reset-check-$*: FAIL, netlist does not compile"; exit 1; }
 	vvp -n $(PNR_DIR)/$*/reset/sim | tee $(PNR_DIR)/$*/reset/sim.log
 	@grep -q "reset check: PASS" $(PNR_DIR)/$*/reset/sim.log
+
+# =============================================================================
+# Top-level test on unit netlists
+# =============================================================================
+
+# The top-level testbench of the 10-bit variant is built with the units of
+# NETLIST_UNITS replaced by their synthesized netlists, the ASAP7 cell models
+# and the macro models, and runs the tests of NETLIST_TESTS bit-exact against
+# the model. NETLIST_DIR holds one flow run folder per unit, a synth run
+# (build/synth) or a layout run (build/pnr, NETLIST_FILE=6_final.v). Each
+# netlist is wrapped in a module with the unit's RTL name, parameters and
+# ports, and the wrapper takes the place of the unit's RTL file in the file
+# list. The build runs under NETLIST_MEMORY kB of virtual memory.
+NETLIST_UNITS  ?= dy_sched dy_regs dy_packer dy_fetch
+NETLIST_DIR    ?= $(BUILD)/synth
+NETLIST_FILE   ?= 1_2_yosys.v
+NETLIST_TESTS  ?= syn/tb/netlist_tests.list
+NETLIST_MEMORY ?= 3000000
+NETLIST_BUILD  := $(BUILD)/netlist
+NETLIST_CELLS   = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*RVT*.v) \
+                  $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v)
+netlist_of      = $(NETLIST_DIR)/$(1)/results/asap7/$(1)/base/$(NETLIST_FILE)
+
+.PHONY: test-netlist
+
+test-netlist: TB_COVERAGE =
+test-netlist: TB_JOBS = 2
+test-netlist:
+	@test -n "$(FLOW_HOME)" || { echo "test-netlist: FAIL, FLOW_HOME is not set"; exit 1; }
+	@test -n "$(word 6,$(NETLIST_CELLS))" || { echo "test-netlist: FAIL, no ASAP7 cell models"; exit 1; }
+	@for unit in $(NETLIST_UNITS); do \
+	  test -s $(call netlist_of,$$unit) || { echo "test-netlist: FAIL, no netlist $(call netlist_of,$$unit)"; exit 1; }; \
+	done
+	rm -rf $(NETLIST_BUILD) && mkdir -p $(NETLIST_BUILD)/src
+
+# Wrapped netlists
+	for unit in $(NETLIST_UNITS); do \
+	  rtl=$$(grep "/$$unit\.sv$$" rtl/dy_imd_10b.f); \
+	  test -n "$$rtl" || { echo "test-netlist: FAIL, $$unit is not in rtl/dy_imd_10b.f"; exit 1; }; \
+	  $(PYTHON) syn/netlist_rename.py $(call netlist_of,$$unit) $(NETLIST_BUILD)/src/$${unit}_netlist.v \
+	    $${unit}__ $$unit=$${unit}_netlist || exit 1; \
+	  $(PYTHON) syn/netlist_wrap.py $$rtl $(NETLIST_BUILD)/src/$${unit}_netlist.v $$unit \
+	    $(NETLIST_BUILD)/src/$$unit.sv || exit 1; \
+	done
+
+# File list with the wrappers in place of the units' RTL
+	awk -v units="$(NETLIST_UNITS)" -v src=$(NETLIST_BUILD)/src \
+	  'BEGIN { n = split(units, list, " "); for (i = 1; i <= n; i++) swap[list[i] ".sv"] = list[i] } \
+	   { file = $$0; sub(/.*\//, "", file) } \
+	   file in swap { print src "/" swap[file] ".sv"; print src "/" swap[file] "_netlist.v"; next } \
+	   { print }' rtl/dy_imd_10b.f > $(NETLIST_BUILD)/files.f
+	printf '%s\n' $(NETLIST_CELLS) syn/models/*.sv >> $(NETLIST_BUILD)/files.f
+
+	ulimit -v $(NETLIST_MEMORY) && /usr/bin/time -v -o $(NETLIST_BUILD)/build_time.txt \
+	  $(VERILATOR) $(TB_FLAGS) -Wno-SPECIFYIGN $(TB_DEFINE_10b) --top-module dy_tb_top \
+	  -f $(NETLIST_BUILD)/files.f -f dv/tb/tb.f -Mdir $(NETLIST_BUILD)/tb -o dy_tb_netlist \
+	  > $(NETLIST_BUILD)/build.log 2>&1 || \
+	  { tail -20 $(NETLIST_BUILD)/build.log; echo "test-netlist: FAIL, build error or memory limit"; exit 1; }
+	@awk -F': ' '/Elapsed/ { t = $$2 } /Maximum resident/ { m = $$2 } \
+	  END { printf "test-netlist: build %s, peak %s kB\n", t, m }' $(NETLIST_BUILD)/build_time.txt
+	ulimit -v $(NETLIST_MEMORY) && /usr/bin/time -v -o $(NETLIST_BUILD)/run_time.txt \
+	  $(TB_RUN) $(NETLIST_BUILD)/tb/dy_tb_netlist $(NETLIST_TESTS) $(NETLIST_BUILD)/logs $(TB_KNOWN)
+	@awk -F': ' '/Elapsed/ { t = $$2 } /Maximum resident/ { m = $$2 } \
+	  END { printf "test-netlist: tests %s, peak %s kB\n", t, m }' $(NETLIST_BUILD)/run_time.txt
+	@echo "test-netlist: netlists of $(NETLIST_UNITS) from $(NETLIST_DIR)"
