@@ -84,13 +84,15 @@ reset-check-%:
 # (build/synth) or a layout run (build/pnr, NETLIST_FILE=6_final.v). Each
 # netlist is wrapped in a module with the unit's RTL name, parameters and
 # ports, and the wrapper takes the place of the unit's RTL file in the file
-# list. The build runs under NETLIST_MEMORY kB of virtual memory.
+# list. The build runs under NETLIST_MEMORY kB of virtual memory, and
+# NETLIST_VFLAGS adds Verilator options.
 NETLIST_UNITS  ?= dy_sched dy_regs dy_packer dy_fetch
 NETLIST_DIR    ?= $(BUILD)/synth
 NETLIST_FILE   ?= 1_2_yosys.v
 NETLIST_TESTS  ?= syn/tb/netlist_tests.list
 NETLIST_MEMORY ?= 3000000
-NETLIST_BUILD  := $(BUILD)/netlist
+NETLIST_VFLAGS ?=
+NETLIST_BUILD  ?= $(BUILD)/netlist
 NETLIST_CELLS   = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*RVT*.v) \
                   $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v)
 netlist_of      = $(NETLIST_DIR)/$(1)/results/asap7/$(1)/base/$(NETLIST_FILE)
@@ -126,7 +128,7 @@ test-netlist:
 	printf '%s\n' $(NETLIST_CELLS) syn/models/*.sv >> $(NETLIST_BUILD)/files.f
 
 	ulimit -v $(NETLIST_MEMORY) && /usr/bin/time -v -o $(NETLIST_BUILD)/build_time.txt \
-	  $(VERILATOR) $(TB_FLAGS) -Wno-SPECIFYIGN $(TB_DEFINE_10b) --top-module dy_tb_top \
+	  $(VERILATOR) $(TB_FLAGS) -Wno-SPECIFYIGN $(NETLIST_VFLAGS) $(TB_DEFINE_10b) --top-module dy_tb_top \
 	  -f $(NETLIST_BUILD)/files.f -f dv/tb/tb.f -Mdir $(NETLIST_BUILD)/tb -o dy_tb_netlist \
 	  > $(NETLIST_BUILD)/build.log 2>&1 || \
 	  { tail -20 $(NETLIST_BUILD)/build.log; echo "test-netlist: FAIL, build error or memory limit"; exit 1; }
