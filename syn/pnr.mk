@@ -96,6 +96,9 @@ NETLIST_BUILD  ?= $(BUILD)/netlist
 NETLIST_CELLS   = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*RVT*.v) \
                   $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v)
 netlist_of      = $(NETLIST_DIR)/$(1)/results/asap7/$(1)/base/$(NETLIST_FILE)
+netlist_usage   = awk -F': ' '/Elapsed/ { t = $$2 } /Maximum resident/ { m = $$2 } \
+                    END { printf "test-netlist: $(1) %s, largest process %s kB\n", t, m }' \
+                    $(NETLIST_BUILD)/$(2)_time.txt
 
 .PHONY: test-netlist
 
@@ -127,15 +130,20 @@ test-netlist:
 	   { print }' rtl/dy_imd_10b.f > $(NETLIST_BUILD)/files.f
 	printf '%s\n' $(NETLIST_CELLS) syn/models/*.sv >> $(NETLIST_BUILD)/files.f
 
-	ulimit -v $(NETLIST_MEMORY) && /usr/bin/time -v -o $(NETLIST_BUILD)/build_time.txt \
-	  $(VERILATOR) $(TB_FLAGS) -Wno-SPECIFYIGN $(NETLIST_VFLAGS) $(TB_DEFINE_10b) --top-module dy_tb_top \
-	  -f $(NETLIST_BUILD)/files.f -f dv/tb/tb.f -Mdir $(NETLIST_BUILD)/tb -o dy_tb_netlist \
-	  > $(NETLIST_BUILD)/build.log 2>&1 || \
-	  { tail -20 $(NETLIST_BUILD)/build.log; echo "test-netlist: FAIL, build error or memory limit"; exit 1; }
-	@awk -F': ' '/Elapsed/ { t = $$2 } /Maximum resident/ { m = $$2 } \
-	  END { printf "test-netlist: build %s, peak %s kB\n", t, m }' $(NETLIST_BUILD)/build_time.txt
+# Verilator exits before the C++ compile, so the two peaks do not add up
+	ulimit -v $(NETLIST_MEMORY) && /usr/bin/time -v -o $(NETLIST_BUILD)/verilate_time.txt \
+	  $(VERILATOR) $(filter-out --binary,$(TB_FLAGS)) --cc --exe --main -Wno-SPECIFYIGN $(NETLIST_VFLAGS) \
+	  $(TB_DEFINE_10b) --top-module dy_tb_top -f $(NETLIST_BUILD)/files.f -f dv/tb/tb.f \
+	  -Mdir $(NETLIST_BUILD)/tb -o dy_tb_netlist > $(NETLIST_BUILD)/verilate.log 2>&1 || \
+	  { tail -20 $(NETLIST_BUILD)/verilate.log; echo "test-netlist: FAIL, Verilator error or memory limit"; exit 1; }
+	@$(call netlist_usage,Verilator,verilate)
+	ulimit -v $(NETLIST_MEMORY) && /usr/bin/time -v -o $(NETLIST_BUILD)/compile_time.txt \
+	  $(MAKE) --no-print-directory -C $(NETLIST_BUILD)/tb -f Vdy_tb_top.mk -j $(TB_JOBS) \
+	  $(if $(TB_OPT),$(foreach opt,FAST SLOW GLOBAL,OPT_$(opt)=$(TB_OPT)),OPT_FAST=$(TB_OPT_FAST)) \
+	  > $(NETLIST_BUILD)/compile.log 2>&1 || \
+	  { tail -20 $(NETLIST_BUILD)/compile.log; echo "test-netlist: FAIL, C++ compile error or memory limit"; exit 1; }
+	@$(call netlist_usage,C++ compile,compile)
 	ulimit -v $(NETLIST_MEMORY) && /usr/bin/time -v -o $(NETLIST_BUILD)/run_time.txt \
 	  $(TB_RUN) $(NETLIST_BUILD)/tb/dy_tb_netlist $(NETLIST_TESTS) $(NETLIST_BUILD)/logs $(TB_KNOWN)
-	@awk -F': ' '/Elapsed/ { t = $$2 } /Maximum resident/ { m = $$2 } \
-	  END { printf "test-netlist: tests %s, peak %s kB\n", t, m }' $(NETLIST_BUILD)/run_time.txt
+	@$(call netlist_usage,tests,run)
 	@echo "test-netlist: netlists of $(NETLIST_UNITS) from $(NETLIST_DIR)"
