@@ -85,8 +85,10 @@ reset-check-%:
 # netlist is wrapped in a module with the unit's RTL name, parameters and
 # ports, and the wrapper takes the place of the unit's RTL file in the file
 # list. The build runs under NETLIST_MEMORY kB of virtual memory, and
-# NETLIST_VFLAGS adds Verilator options.
-NETLIST_UNITS  ?= dy_sched dy_regs dy_packer dy_fetch
+# NETLIST_VFLAGS adds Verilator options. The fetch builds alone
+# (NETLIST_UNITS=dy_fetch), because Verilator needs more than 3 GB for its
+# netlist together with the three units of the default.
+NETLIST_UNITS  ?= dy_sched dy_regs dy_packer
 NETLIST_DIR    ?= $(BUILD)/synth
 NETLIST_FILE   ?= 1_2_yosys.v
 NETLIST_TESTS  ?= syn/tb/netlist_tests.list
