@@ -51,6 +51,10 @@ reset_zero_dy_fetch   = start_i axi_rsp_i[0] ctu_release_i prune_claim_ready_i p
 reset_check_dy_fetch  = axi_req_o[1:0] ctu_valid_o prune_claim_valid_o prune_wr_valid_o \
                         prune_filled_o orig_region_ready_o orig_next_ready_o md_req_ready_o \
                         md_rsp_valid_o axi_error_o
+# The pruner's rd_rsp_o is read data, sampled only in the cycle after a read
+# request, so it is not a control output
+reset_zero_dy_pruner  = start_i claim_valid_i wr_valid_i filled_i ctu_done_i rd_valid_i
+reset_check_dy_pruner = claim_ready_o ctu_ready_o
 
 reset-check: $(addprefix reset-check-,$(PNR_UNITS))
 
@@ -68,3 +72,80 @@ reset-check-%:
 	  { tail -20 $(PNR_DIR)/$*/reset/build.log; echo "reset-check-$*: FAIL, netlist does not compile"; exit 1; }
 	vvp -n $(PNR_DIR)/$*/reset/sim | tee $(PNR_DIR)/$*/reset/sim.log
 	@grep -q "reset check: PASS" $(PNR_DIR)/$*/reset/sim.log
+
+# =============================================================================
+# Top-level test on unit netlists
+# =============================================================================
+
+# The top-level testbench of the 10-bit variant is built with the units of
+# NETLIST_UNITS replaced by their synthesized netlists, the ASAP7 cell models
+# and the macro models, and runs the tests of NETLIST_TESTS bit-exact against
+# the model. NETLIST_DIR holds one flow run folder per unit, a synth run
+# (build/synth) or a layout run (build/pnr, NETLIST_FILE=6_final.v). Each
+# netlist is wrapped in a module with the unit's RTL name, parameters and
+# ports, and the wrapper takes the place of the unit's RTL file in the file
+# list. The build runs under NETLIST_MEMORY kB of virtual memory, and
+# NETLIST_VFLAGS adds Verilator options. The fetch builds alone
+# (NETLIST_UNITS=dy_fetch), because Verilator needs more than 3 GB for its
+# netlist together with the three units of the default.
+NETLIST_UNITS  ?= dy_sched dy_regs dy_packer
+NETLIST_DIR    ?= $(BUILD)/synth
+NETLIST_FILE   ?= 1_2_yosys.v
+NETLIST_TESTS  ?= syn/tb/netlist_tests.list
+NETLIST_MEMORY ?= 3000000
+NETLIST_VFLAGS ?=
+NETLIST_BUILD  ?= $(BUILD)/netlist
+NETLIST_CELLS   = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*RVT*.v) \
+                  $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v)
+netlist_of      = $(NETLIST_DIR)/$(1)/results/asap7/$(1)/base/$(NETLIST_FILE)
+netlist_usage   = awk -F': ' '/Elapsed/ { t = $$2 } /Maximum resident/ { m = $$2 } \
+                    END { printf "test-netlist: $(1) %s, largest process %s kB\n", t, m }' \
+                    $(NETLIST_BUILD)/$(2)_time.txt
+
+.PHONY: test-netlist
+
+test-netlist: TB_COVERAGE =
+test-netlist: TB_JOBS = 2
+test-netlist:
+	@test -n "$(FLOW_HOME)" || { echo "test-netlist: FAIL, FLOW_HOME is not set"; exit 1; }
+	@test -n "$(word 6,$(NETLIST_CELLS))" || { echo "test-netlist: FAIL, no ASAP7 cell models"; exit 1; }
+	@for unit in $(NETLIST_UNITS); do \
+	  test -s $(call netlist_of,$$unit) || { echo "test-netlist: FAIL, no netlist $(call netlist_of,$$unit)"; exit 1; }; \
+	done
+	rm -rf $(NETLIST_BUILD) && mkdir -p $(NETLIST_BUILD)/src
+
+# Wrapped netlists
+	for unit in $(NETLIST_UNITS); do \
+	  rtl=$$(grep "/$$unit\.sv$$" rtl/dy_imd_10b.f); \
+	  test -n "$$rtl" || { echo "test-netlist: FAIL, $$unit is not in rtl/dy_imd_10b.f"; exit 1; }; \
+	  $(PYTHON) syn/netlist_rename.py $(call netlist_of,$$unit) $(NETLIST_BUILD)/src/$${unit}_netlist.v \
+	    $${unit}__ $$unit=$${unit}_netlist || exit 1; \
+	  $(PYTHON) syn/netlist_wrap.py $$rtl $(NETLIST_BUILD)/src/$${unit}_netlist.v $$unit \
+	    $(NETLIST_BUILD)/src/$$unit.sv || exit 1; \
+	done
+
+# File list with the wrappers in place of the units' RTL
+	awk -v units="$(NETLIST_UNITS)" -v src=$(NETLIST_BUILD)/src \
+	  'BEGIN { n = split(units, list, " "); for (i = 1; i <= n; i++) swap[list[i] ".sv"] = list[i] } \
+	   { file = $$0; sub(/.*\//, "", file) } \
+	   file in swap { print src "/" swap[file] ".sv"; print src "/" swap[file] "_netlist.v"; next } \
+	   { print }' rtl/dy_imd_10b.f > $(NETLIST_BUILD)/files.f
+	printf '%s\n' $(NETLIST_CELLS) syn/models/*.sv >> $(NETLIST_BUILD)/files.f
+
+# Verilator exits before the C++ compile, so the two peaks do not add up
+	ulimit -v $(NETLIST_MEMORY) && /usr/bin/time -v -o $(NETLIST_BUILD)/verilate_time.txt \
+	  $(VERILATOR) $(filter-out --binary,$(TB_FLAGS)) --cc --exe --main -Wno-SPECIFYIGN $(NETLIST_VFLAGS) \
+	  $(TB_DEFINE_10b) --top-module dy_tb_top -f $(NETLIST_BUILD)/files.f -f dv/tb/tb.f \
+	  -Mdir $(NETLIST_BUILD)/tb -o dy_tb_netlist > $(NETLIST_BUILD)/verilate.log 2>&1 || \
+	  { tail -20 $(NETLIST_BUILD)/verilate.log; echo "test-netlist: FAIL, Verilator error or memory limit"; exit 1; }
+	@$(call netlist_usage,Verilator,verilate)
+	ulimit -v $(NETLIST_MEMORY) && /usr/bin/time -v -o $(NETLIST_BUILD)/compile_time.txt \
+	  $(MAKE) --no-print-directory -C $(NETLIST_BUILD)/tb -f Vdy_tb_top.mk -j $(TB_JOBS) \
+	  $(if $(TB_OPT),$(foreach opt,FAST SLOW GLOBAL,OPT_$(opt)=$(TB_OPT)),OPT_FAST=$(TB_OPT_FAST)) \
+	  > $(NETLIST_BUILD)/compile.log 2>&1 || \
+	  { tail -20 $(NETLIST_BUILD)/compile.log; echo "test-netlist: FAIL, C++ compile error or memory limit"; exit 1; }
+	@$(call netlist_usage,C++ compile,compile)
+	ulimit -v $(NETLIST_MEMORY) && /usr/bin/time -v -o $(NETLIST_BUILD)/run_time.txt \
+	  $(TB_RUN) $(NETLIST_BUILD)/tb/dy_tb_netlist $(NETLIST_TESTS) $(NETLIST_BUILD)/logs $(TB_KNOWN)
+	@$(call netlist_usage,tests,run)
+	@echo "test-netlist: netlists of $(NETLIST_UNITS) from $(NETLIST_DIR)"
