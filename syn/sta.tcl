@@ -77,9 +77,16 @@ group_path -name ports -to [all_outputs]
 # Size
 # =============================================================================
 
+# A black box of a part run has no Liberty cell, so it is counted apart
 set area 0.0
+set black_boxes 0
 foreach cell $leaves {
-  set area [expr {$area + [get_property [get_lib_cells -of_objects $cell] area]}]
+  set lib_cell [get_lib_cells -quiet -of_objects $cell]
+  if {$lib_cell eq "" || $lib_cell eq "NULL"} {
+    incr black_boxes
+    continue
+  }
+  set area [expr {$area + [get_property $lib_cell area]}]
 }
 set flop_count 0
 foreach cell $flops {
@@ -88,7 +95,8 @@ foreach cell $flops {
   }
 }
 
-puts [format "Cells            %d" [llength $leaves]]
+puts [format "Cells            %d" [expr {[llength $leaves] - $black_boxes}]]
+puts [format "Black boxes      %d" $black_boxes]
 puts [format "Area             %.0f um2" $area]
 puts [format "Flops            %d" $flop_count]
 puts [format "Macros           %d" [llength $macros]]
