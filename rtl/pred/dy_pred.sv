@@ -524,6 +524,10 @@ module dy_pred
   residual_t [NumLanes-1:0] residual;
   satd_tag_t                satd_in_tag;
   satd_tag_t                satd_tag;
+  // Only the accumulator fields of the next tag are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  satd_tag_t                satd_tag_next;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                     satd_valid;
   dy_satd_t  [         1:0] satd;
   dy_satd_t  [         1:0] satd_bias;
@@ -576,6 +580,7 @@ module dy_pred
       .residual_i(residual),
       .valid_o   (satd_valid),
       .tag_o     (satd_tag),
+      .tag_next_o(satd_tag_next),
       .satd_o    (satd)
   );
 
@@ -647,6 +652,9 @@ module dy_pred
       .block_mpm_i       (satd_tag.mpm),
       .block_num_i       (satd_tag.num),
       .satd_i            (satd),
+      .next_tile_i       (satd_tag_next.pass.tile),
+      .next_level_i      (satd_tag_next.pass.level),
+      .next_cand_i       (satd_tag_next.pass.cand),
       .rmd_valid_o       (rmd_valid_o),
       .rmd_o             (rmd_o),
       .pass_done_valid_o (pass_done_valid_o),

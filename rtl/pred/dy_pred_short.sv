@@ -25,6 +25,11 @@ module dy_pred_short
     input logic     [2:0]                block_num_i,
     input dy_satd_t [1:0]                satd_i,
 
+    // Block of the next cycle, for the registered accumulator selects
+    input dy_tile_t     next_tile_i,
+    input dy_level_t    next_level_i,
+    input dy_cand_idx_t next_cand_i,
+
     output logic        rmd_valid_o,
     output dy_rmd_rsp_t rmd_o,
 
@@ -68,6 +73,30 @@ module dy_pred_short
 
   logic                                                 acc_we;
 
+  // One-hot selects of the block's accumulators and shortlist, registered
+  // from the block of the next cycle. They replace the tile, level and
+  // candidate fields as read and write selects, whose fanout over thousands
+  // of flops is too slow.
+  logic [NumTiles-1:0][NumLevels-1:0][MaxCand-1:0] acc_hot_q;
+  logic [NumTiles-1:0][NumLevels-1:0]              pu_hot_q;
+  logic [NumTiles-1:0]                             tile_hot_q;
+  logic [NumTiles-1:0][NumLevels-1:0]              retire_hot_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acc_hot_q  <= '0;
+      pu_hot_q   <= '0;
+      tile_hot_q <= '0;
+    end else begin
+      acc_hot_q                                        <= '0;
+      pu_hot_q                                         <= '0;
+      tile_hot_q                                       <= '0;
+      acc_hot_q[next_tile_i][next_level_i][next_cand_i] <= 1'b1;
+      pu_hot_q[next_tile_i][next_level_i]              <= 1'b1;
+      tile_hot_q[next_tile_i]                          <= 1'b1;
+    end
+  end
+
   assign retire_rmd = retire_valid_q && retire_q.rmd && !retire_q.quad && retire_q.pass.last;
   assign acc_tile = block_pass_i.tile;
   assign acc_level = block_pass_i.level;
@@ -80,7 +109,17 @@ module dy_pred_short
   assign pu_restart = acc_restart && (block_pass_i.cand == '0);
 
   always_comb begin
-    acc_base = acc_restart ? '0 : acc_q[acc_tile][acc_level][block_pass_i.cand];
+    acc_base = '0;
+    for (int t = 0; t < NumTiles; t++) begin
+      for (int l = 0; l < NumLevels; l++) begin
+        for (int c = 0; c < MaxCand; c++) begin
+          acc_base = acc_base | (acc_q[t][l][c] & {SatdWidth{acc_hot_q[t][l][c]}});
+        end
+      end
+    end
+    if (acc_restart) begin
+      acc_base = '0;
+    end
     acc_value = acc_base + satd_i[0] + (block_add_rate_i ? SatdWidth'(block_rate_i) : '0);
   end
 
@@ -89,17 +128,31 @@ module dy_pred_short
       acc_q     <= '0;
       written_q <= '0;
     end else if (acc_we) begin
-      if (pu_restart) begin
-        written_q[acc_tile][acc_level] <= '0;
+      for (int t = 0; t < NumTiles; t++) begin
+        for (int l = 0; l < NumLevels; l++) begin
+          if (pu_restart && pu_hot_q[t][l]) begin
+            written_q[t][l] <= '0;
+          end
+          for (int c = 0; c < MaxCand; c++) begin
+            if (acc_hot_q[t][l][c]) begin
+              acc_q[t][l][c]     <= acc_value;
+              written_q[t][l][c] <= 1'b1;
+            end
+          end
+        end
       end
-      acc_q[acc_tile][acc_level][block_pass_i.cand]     <= acc_value;
-      written_q[acc_tile][acc_level][block_pass_i.cand] <= 1'b1;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (acc_we) begin
-      acc_mode_q[acc_tile][acc_level][block_pass_i.cand] <= block_mode_i[0];
+    for (int t = 0; t < NumTiles; t++) begin
+      for (int l = 0; l < NumLevels; l++) begin
+        for (int c = 0; c < MaxCand; c++) begin
+          if (acc_we && acc_hot_q[t][l][c]) begin
+            acc_mode_q[t][l][c] <= block_mode_i[0];
+          end
+        end
+      end
     end
   end
 
@@ -126,7 +179,10 @@ module dy_pred_short
 
   always_comb begin
     for (int r = 0; r < NumRdoCand; r++) begin
-      item[r]       = best_q[acc_tile][r];
+      item[r] = '0;
+      for (int t = 0; t < NumTiles; t++) begin
+        item[r] = item[r] | (best_q[t][r] & {$bits(entry_t){tile_hot_q[t]}});
+      end
       item_valid[r] = !pu_restart && (32'(block_pass_i.cand) > r);
     end
     item[NumRdoCand].cost       = satd_i[0];
@@ -160,8 +216,10 @@ module dy_pred_short
   end
 
   always_ff @(posedge clk_i) begin
-    if (quad_we) begin
-      best_q[acc_tile] <= best_d;
+    for (int t = 0; t < NumTiles; t++) begin
+      if (quad_we && tile_hot_q[t]) begin
+        best_q[t] <= best_d;
+      end
     end
   end
 
@@ -184,6 +242,7 @@ module dy_pred_short
       retire_q.quad <= block_quad_i;
       retire_q.mpm  <= block_mpm_i;
       retire_q.num  <= block_num_i;
+      retire_hot_q  <= pu_hot_q;
     end
   end
 
@@ -195,8 +254,16 @@ module dy_pred_short
   logic                           rank_held_q;
   dy_rmd_rsp_t                    rank_rmd_q;
 
-  assign cost      = acc_q[retire_q.pass.tile][retire_q.pass.level];
-  assign cost_mode = acc_mode_q[retire_q.pass.tile][retire_q.pass.level];
+  always_comb begin
+    cost      = '0;
+    cost_mode = '0;
+    for (int t = 0; t < NumTiles; t++) begin
+      for (int l = 0; l < NumLevels; l++) begin
+        cost      = cost | (acc_q[t][l] & {($bits(cost)){retire_hot_q[t][l]}});
+        cost_mode = cost_mode | (acc_mode_q[t][l] & {($bits(cost_mode)){retire_hot_q[t][l]}});
+      end
+    end
+  end
 
   // Rank of each entry by cost, then list index
   always_comb begin
@@ -295,6 +362,9 @@ module dy_pred_short
     acc_we && !acc_restart |-> written_q[acc_tile][acc_level][block_pass_i.cand]);
   a_pu_in_order : assert property (@(posedge clk_i) disable iff (!rst_ni)
     acc_we && acc_restart && !pu_restart |-> written_q[acc_tile][acc_level][0]);
+  a_hot_select : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    block_valid_i |-> acc_hot_q[acc_tile][acc_level][block_pass_i.cand]
+                      && tile_hot_q[acc_tile] && pu_hot_q[acc_tile][acc_level]);
   a_quad_shortlist_full : assert property (@(posedge clk_i) disable iff (!rst_ni)
     quad_done |-> 32'(block_pass_i.cand) + (block_second_i ? 2 : 1) == 32'(block_num_i)
                   && 32'(block_num_i) >= NumRdoCand);

@@ -20,6 +20,7 @@ module dy_satd
 
     output logic           valid_o,
     output tag_t           tag_o,
+    output tag_t           tag_next_o,
     output dy_satd_t [1:0] satd_o
 );
 
@@ -190,26 +191,28 @@ module dy_satd
   // Absolute sums
   // ===========================================================================
 
-  group_t [3:0] group_d;
-  group_t [3:0] group_q;
+  group_t [7:0] group_d;
+  group_t [7:0] group_q;
 
-  // Balanced adder tree per group of 16 magnitudes
+  // Balanced adder tree per half group of 8 magnitudes. The last level of
+  // each group is added in the next stage, because the absolute values and
+  // four levels do not fit in one cycle.
   always_comb begin
-    for (int g = 0; g < 4; g++) begin
-      group_t [15:0] level;
-      for (int k = 0; k < 16; k++) begin
+    for (int h = 0; h < 8; h++) begin
+      group_t [7:0] level;
+      for (int k = 0; k < 8; k++) begin
         coef_t value;
         coef_t magnitude;
-        value     = coef_q[16*g+k];
+        value     = coef_q[8*h+k];
         magnitude = value[CoefWidth8-1] ? -value : value;
         level[k]  = GroupWidth'(magnitude);
       end
-      for (int width = 8; width >= 1; width = width / 2) begin
+      for (int width = 4; width >= 1; width = width / 2) begin
         for (int k = 0; k < width; k++) begin
           level[k] = level[2*k] + level[2*k+1];
         end
       end
-      group_d[g] = level[0];
+      group_d[h] = level[0];
     end
   end
 
@@ -221,18 +224,31 @@ module dy_satd
   // Block SATD
   // ===========================================================================
 
+  localparam int unsigned TotalWidth = GroupWidth + 2;
+
+  typedef logic [TotalWidth-1:0] total_t;
+
   dy_satd_t [1:0] satd_d;
   dy_satd_t [1:0] satd_q;
+  group_t   [3:0] group_sum;
+  total_t         total;
+  total_t         total_round;
 
   // A 4x4 block takes its rounding and any cost term from the bias, which is
   // added before the halving (2·rate + 1 adds rate after rounding).
   always_comb begin
+    for (int g = 0; g < 4; g++) begin
+      group_sum[g] = group_q[2*g] + group_q[2*g+1];
+    end
+    total = TotalWidth'(group_sum[0]) + TotalWidth'(group_sum[1])
+          + TotalWidth'(group_sum[2]) + TotalWidth'(group_sum[3]);
+    total_round = total + TotalWidth'(RoundEight);
+
     if (quad_q[2]) begin
-      satd_d[0] = (SatdWidth'(group_q[0]) + bias_q[2][0]) >> 1;
-      satd_d[1] = (SatdWidth'(group_q[1]) + bias_q[2][1]) >> 1;
+      satd_d[0] = (SatdWidth'(group_sum[0]) + bias_q[2][0]) >> 1;
+      satd_d[1] = (SatdWidth'(group_sum[1]) + bias_q[2][1]) >> 1;
     end else begin
-      satd_d[0] = (SatdWidth'(group_q[0]) + SatdWidth'(group_q[1])
-                 + SatdWidth'(group_q[2]) + SatdWidth'(group_q[3]) + RoundEight) >> 2;
+      satd_d[0] = SatdWidth'(total_round >> 2);
       satd_d[1] = '0;
     end
   end
@@ -242,8 +258,9 @@ module dy_satd
   end
 
   assign valid_o = out_valid_q;
-  assign tag_o   = out_tag_q;
-  assign satd_o  = satd_q;
+  assign tag_o      = out_tag_q;
+  assign tag_next_o = tag_q[2];
+  assign satd_o     = satd_q;
 
   // ===========================================================================
   // Assertions
