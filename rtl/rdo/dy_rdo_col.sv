@@ -112,86 +112,58 @@ module dy_rdo_col
   // First transpose buffer reads, column strips
   // ===========================================================================
 
-  logic                        busy_q;
+  logic                        busy;
   logic      [T1SlotWidth-1:0] t1_half_q;
   logic      [T2SlotWidth-1:0] t2_half_q;
-  dy_log2n_t                   log2n_q;
-  index_t                      strip_q;
-  index_t                      block_q;
-  index_t                      block_last;
+  dy_log2n_t                   tu_log2n;
+  index_t                      strip_index;
+  index_t                      block_index;
+  logic                        strip_last;
   logic                        issue_last;
   issue_t                      issue_q;
 
-  assign block_last = index_t'((1 << (log2n_q - 2)) - 1);
-  assign issue_last = busy_q && strip_q == block_last && block_q == block_last;
-  // A smaller TU right after a larger one would load a transform before it
-  // has drained its previous strip. The inverse transform loads a full strip
-  // later than the forward one, so the wait is twice the size difference.
-  logic [IndexWidth+1:0] gap_needed;
-  logic [IndexWidth+1:0] idle_q;
-  logic                  gap_ok;
-
-  always_comb begin
-    int previous;
-    int next;
-    previous   = 1 << (log2n_q - 2);
-    next       = 1 << (job_i.log2n - 2);
-    gap_needed = (previous > next) ? (IndexWidth + 2)'(2 * (previous - next)) : '0;
-    gap_ok     = busy_q ? (gap_needed == '0) : (int'(idle_q) + 1 >= int'(gap_needed));
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      idle_q <= '1;
-    end else if (busy_q) begin
-      idle_q <= '0;
-    end else if (idle_q != '1) begin
-      idle_q <= idle_q + 1'b1;
-    end
-  end
-
-  assign ready_o = (!busy_q || issue_last) && gap_ok;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      busy_q  <= 1'b0;
-      strip_q <= '0;
-      block_q <= '0;
-    end else if (start_i) begin
-      busy_q  <= 1'b1;
-      strip_q <= '0;
-      block_q <= '0;
-    end else if (busy_q) begin
-      busy_q  <= !issue_last;
-      block_q <= (block_q == block_last) ? '0 : block_q + 1'b1;
-      strip_q <= (block_q == block_last) ? strip_q + 1'b1 : strip_q;
-    end
-  end
+  // The inverse transform loads a full strip later than the forward one, so a
+  // smaller TU after a larger one waits twice the size difference.
+  dy_rdo_seq #(
+      .MaxLog2n(MaxLog2n),
+      .GapScale(2)
+  ) u_seq (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .start_i     (start_i),
+      .log2n_i     (job_i.log2n),
+      .ready_o     (ready_o),
+      .busy_o      (busy),
+      .log2n_o     (tu_log2n),
+      .strip_o     (strip_index),
+      .block_o     (block_index),
+      .strip_last_o(strip_last),
+      .last_o      (issue_last)
+  );
 
   always_ff @(posedge clk_i) begin
     if (start_i) begin
       t1_half_q <= t1_half_i;
       t2_half_q <= t2_half_i;
-      log2n_q   <= job_i.log2n;
     end
   end
 
-  assign t1_re_o = busy_q;
-  assign t1_raddr_o = T1AddrWidth'(int'(t1_half_q) * HalfDepth + int'(block_q) * MaxBlocks +
-                                 int'(strip_q));
+  assign t1_re_o = busy;
+  assign t1_raddr_o = T1AddrWidth'(int'(t1_half_q) * HalfDepth + int'(block_index) * MaxBlocks +
+                                 int'(strip_index));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       issue_q <= '0;
     end else begin
       issue_q <= '{
-          valid: busy_q,
-          strip: strip_q,
-          block: block_q,
-          strip_last: (block_q == block_last),
-          tu_first: (strip_q == '0 && block_q == '0),
+          valid: busy,
+          strip: strip_index,
+          block: block_index,
+          strip_last: strip_last,
+          tu_first: (strip_index == '0 && block_index == '0),
           tu_last: issue_last,
-          log2n: log2n_q,
+          log2n: tu_log2n,
           t1_half: t1_half_q,
           t2_half: t2_half_q
       };

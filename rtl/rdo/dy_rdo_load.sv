@@ -77,7 +77,7 @@ module dy_rdo_load
   // Issue sequencer
   // ===========================================================================
 
-  logic                            busy_q;
+  logic                            busy;
   // The scan index travels with the job but is used after the transforms
   /* verilator lint_off UNUSEDSIGNAL */
   dy_rdo_job_t                     job_q;
@@ -85,59 +85,33 @@ module dy_rdo_load
   logic        [  T1SlotWidth-1:0] slot_q;
   logic        [PredAddrWidth-1:0] base_q;
   logic                            upper_q;
-  index_t                          strip_q;
-  index_t                          block_q;
-  index_t                          block_last;
+  dy_log2n_t                       tu_log2n;
+  index_t                          strip_index;
+  index_t                          block_index;
+  logic                            strip_last;
   index_t                          pred_words;
   logic                            issue_last;
   issue_t                          issue;
-  issue_t                          issue_q    [OrigDelay];
+  issue_t                          issue_q     [OrigDelay];
 
-  assign block_last = index_t'((1 << (job_q.log2n - 2)) - 1);
-  assign pred_words = (job_q.log2n <= 4'd3) ? index_t'(1) : index_t'(1 << (job_q.log2n - 3));
-  assign issue_last = busy_q && strip_q == block_last && block_q == block_last;
-  // A smaller TU right after a larger one would load the transform before it
-  // has drained its previous strip, so it waits out the difference.
-  logic [IndexWidth+1:0] gap_needed;
-  logic [IndexWidth+1:0] idle_q;
-  logic                  gap_ok;
+  dy_rdo_seq #(
+      .MaxLog2n(MaxLog2n),
+      .GapScale(1)
+  ) u_seq (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .start_i     (start_i),
+      .log2n_i     (job_i.log2n),
+      .ready_o     (ready_o),
+      .busy_o      (busy),
+      .log2n_o     (tu_log2n),
+      .strip_o     (strip_index),
+      .block_o     (block_index),
+      .strip_last_o(strip_last),
+      .last_o      (issue_last)
+  );
 
-  always_comb begin
-    int previous;
-    int next;
-    previous   = 1 << (job_q.log2n - 2);
-    next       = 1 << (job_i.log2n - 2);
-    gap_needed = (previous > next) ? (IndexWidth + 2)'(previous - next) : '0;
-    gap_ok     = busy_q ? (gap_needed == '0) : (int'(idle_q) + 1 >= int'(gap_needed));
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      idle_q <= '1;
-    end else if (busy_q) begin
-      idle_q <= '0;
-    end else if (idle_q != '1) begin
-      idle_q <= idle_q + 1'b1;
-    end
-  end
-
-  assign ready_o = (!busy_q || issue_last) && gap_ok;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      busy_q  <= 1'b0;
-      strip_q <= '0;
-      block_q <= '0;
-    end else if (start_i) begin
-      busy_q  <= 1'b1;
-      strip_q <= '0;
-      block_q <= '0;
-    end else if (busy_q) begin
-      busy_q  <= !issue_last;
-      block_q <= (block_q == block_last) ? '0 : block_q + 1'b1;
-      strip_q <= (block_q == block_last) ? strip_q + 1'b1 : strip_q;
-    end
-  end
+  assign pred_words = (tu_log2n <= 4'd3) ? index_t'(1) : index_t'(1 << (tu_log2n - 3));
 
   always_ff @(posedge clk_i) begin
     if (start_i) begin
@@ -149,27 +123,28 @@ module dy_rdo_load
   end
 
   assign issue = '{
-          valid: busy_q,
-          strip: strip_q,
-          block: block_q,
-          strip_last: (block_q == block_last),
+          valid: busy,
+          strip: strip_index,
+          block: block_index,
+          strip_last: strip_last,
           tu_last: issue_last,
-          log2n: job_q.log2n,
+          log2n: tu_log2n,
           slot: slot_q,
           side_slot: job_q.side_slot,
           upper: upper_q
       };
 
-  assign orig_req_valid_o = busy_q;
+  assign orig_req_valid_o = busy;
   assign orig_req_o = '{
           tile: job_q.req.tile,
           plane: job_q.req.plane,
-          x4: job_q.req.x4 + dy_pos_t'(block_q),
-          y4: job_q.req.y4 + dy_pos_t'(strip_q)
+          x4: job_q.req.x4 + dy_pos_t'(block_index),
+          y4: job_q.req.y4 + dy_pos_t'(strip_index)
       };
 
-  assign pred_re_o = busy_q && (block_q < pred_words);
-  assign pred_raddr_o = base_q + PredAddrWidth'(strip_q * pred_words) + PredAddrWidth'(block_q);
+  assign pred_re_o = busy && (block_index < pred_words);
+  assign pred_raddr_o = base_q + PredAddrWidth'(strip_index * pred_words) +
+                        PredAddrWidth'(block_index);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -104,74 +104,43 @@ module dy_rdo_out
   // Slot sequencer
   // ===========================================================================
 
-  logic                          busy_q;
-  index_t                        strip_q;
-  index_t                        block_q;
-  logic         [EntryWidth-1:0] entry_q;
-  dy_log2n_t                     log2n_q;
-  index_t                        block_last;
   logic                          issue_recon;
+  logic                          seq_ready;
+  dy_log2n_t                     tu_log2n;
+  index_t                        strip_index;
+  index_t                        block_index;
+  logic                          strip_last;
   logic                          seq_last;
+  logic         [EntryWidth-1:0] entry_q;
   slot_t                         slot_in;
   slot_t                         slot_q            [SlotStages];
 
-  assign block_last  = index_t'((1 << (log2n_q - 2)) - 1);
-
   // Recon beat b and coefficient beat b issue together, so a TU leaves at
   // one beat of each per cycle and the port never pushes back.
-  assign issue_recon = busy_q;
-  assign seq_last    = issue_recon && strip_q == block_last && block_q == block_last;
+  dy_rdo_seq #(
+      .MaxLog2n(MaxLog2n),
+      .GapScale(1)
+  ) u_seq (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .start_i     (start_i),
+      .log2n_i     (job_i.log2n),
+      .ready_o     (seq_ready),
+      .busy_o      (issue_recon),
+      .log2n_o     (tu_log2n),
+      .strip_o     (strip_index),
+      .block_o     (block_index),
+      .strip_last_o(strip_last),
+      .last_o      (seq_last)
+  );
 
-  // A smaller TU right after a larger one would load the transform before it
-  // has drained its previous strip, so it waits out the difference.
-  logic [IndexWidth+1:0] gap_needed;
-  logic [IndexWidth+1:0] idle_q;
-  logic                  gap_ok;
-
-  always_comb begin
-    int previous;
-    int next;
-    previous   = 1 << (log2n_q - 2);
-    next       = 1 << (job_i.log2n - 2);
-    gap_needed = (previous > next) ? (IndexWidth + 2)'(previous - next) : '0;
-    gap_ok     = issue_recon ? (gap_needed == '0) : (int'(idle_q) + 1 >= int'(gap_needed));
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      idle_q <= '1;
-    end else if (issue_recon) begin
-      idle_q <= '0;
-    end else if (idle_q != '1) begin
-      idle_q <= idle_q + 1'b1;
-    end
-  end
-
-  assign ready_o = (!busy_q || seq_last) && gap_ok && !entry_live_q[entry_wr_q];
+  assign ready_o = seq_ready && !entry_live_q[entry_wr_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      busy_q  <= 1'b0;
-      strip_q <= '0;
-      block_q <= '0;
       entry_q <= '0;
     end else if (start_i) begin
-      busy_q  <= 1'b1;
-      strip_q <= '0;
-      block_q <= '0;
       entry_q <= entry_wr_q;
-    end else if (issue_recon) begin
-      busy_q  <= !seq_last;
-      block_q <= (block_q == block_last) ? '0 : block_q + 1'b1;
-      if (block_q == block_last) begin
-        strip_q <= strip_q + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (start_i) begin
-      log2n_q <= job_i.log2n;
     end
   end
 
@@ -226,14 +195,14 @@ module dy_rdo_out
 
   assign entry_half = entry_half_q[entry_q];
   assign t2_re_o = issue_recon;
-  assign t2_raddr_o = BufAddrWidth'(int'(entry_half) * HalfDepth + int'(strip_q) * MaxBlocks +
-                                 int'(block_q));
+  assign t2_raddr_o = BufAddrWidth'(int'(entry_half) * HalfDepth +
+                                 int'(strip_index) * MaxBlocks + int'(block_index));
 
   assign slot_in = '{
           valid: issue_recon,
-          beat: beat_t'((int'(strip_q) << (log2n_q - 2)) + int'(block_q)),
+          beat: beat_t'((int'(strip_index) << (tu_log2n - 2)) + int'(block_index)),
           entry: entry_q,
-          first: issue_recon && strip_q == '0 && block_q == '0,
+          first: issue_recon && strip_index == '0 && block_index == '0,
           last: seq_last
       };
 
@@ -277,8 +246,8 @@ module dy_rdo_out
   end
 
   always_ff @(posedge clk_i) begin
-    t2_index_q <= block_q;
-    t2_last_q  <= (block_q == block_last);
+    t2_index_q <= block_index;
+    t2_last_q  <= strip_last;
     t2_entry_q <= entry_q;
   end
 
