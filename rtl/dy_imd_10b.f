@@ -61,6 +61,7 @@ rtl/rdo/dy_rdo_load.sv
 rtl/rdo/dy_rdo_out.sv
 rtl/rdo/dy_rdo_quant.sv
 rtl/rdo/dy_rdo_rate.sv
+rtl/rdo/dy_rdo_seq.sv
 rtl/rdo/dy_rdo_xform.sv
 rtl/regs/dy_regs.sv
 rtl/regs/dy_tile_geom.sv
