@@ -137,6 +137,30 @@ module dy_qt_chroma
   assign rsp_cand = rdo_rsp_i.rdo_cand;
   assign rsp_cr = (rdo_rsp_i.plane == PlaneCr);
 
+  // Responses are summed one cycle after they arrive, because the lane pick
+  // and the 48-bit add behind the response port do not fit the cycle
+  logic           rsp_hit_q;
+  logic           rsp_cand_q;
+  logic           rsp_cr_q;
+  dy_cost_t       rsp_cost_q;
+  logic           rsp_cbf_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_hit_q  <= 1'b0;
+      rsp_cand_q <= 1'b0;
+      rsp_cr_q   <= 1'b0;
+      rsp_cost_q <= '0;
+      rsp_cbf_q  <= 1'b0;
+    end else begin
+      rsp_hit_q  <= rsp_hit;
+      rsp_cand_q <= rsp_cand;
+      rsp_cr_q   <= rsp_cr;
+      rsp_cost_q <= rdo_rsp_i.cost;
+      rsp_cbf_q  <= rdo_rsp_i.cbf;
+    end
+  end
+
   // ===========================================================================
   // Requests
   // ===========================================================================
@@ -341,10 +365,10 @@ module dy_qt_chroma
       if (done_hit) begin
         done_count_q <= done_count_q + 3'd1;
       end
-      if (rsp_hit) begin
-        rsp_seen_q[rsp_cand][rsp_cr] <= 1'b1;
-        cost_q[rsp_cand]             <= cost_q[rsp_cand] + rdo_rsp_i.cost;
-        cbf_q[rsp_cand][rsp_cr]      <= rdo_rsp_i.cbf;
+      if (rsp_hit_q) begin
+        rsp_seen_q[rsp_cand_q][rsp_cr_q] <= 1'b1;
+        cost_q[rsp_cand_q]               <= cost_q[rsp_cand_q] + rsp_cost_q;
+        cbf_q[rsp_cand_q][rsp_cr_q]      <= rsp_cbf_q;
       end
     end
   end

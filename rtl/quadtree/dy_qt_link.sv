@@ -56,16 +56,21 @@ module dy_qt_link
 
   logic open_busy_q;
   logic open_owner_q;
+  logic commit_full_q;
   logic open_hold_q;
   logic open_hold_chroma_q;
   logic open_chroma;
+  logic open_gate;
 
-  // A waiting open keeps its owner until it is accepted
+  // A waiting open keeps its owner until it is accepted. A new open waits
+  // while a commit of this tile is still held below, so that the capture
+  // sees every commit that went before it.
+  assign open_gate = !open_busy_q && (open_hold_q || !commit_full_q);
   assign open_chroma = open_hold_q ? open_hold_chroma_q : !chain_open_valid_i;
-  assign open_valid_o = !open_busy_q && (open_chroma ? chroma_open_valid_i : chain_open_valid_i);
+  assign open_valid_o = open_gate && (open_chroma ? chroma_open_valid_i : chain_open_valid_i);
   assign open_o = open_chroma ? chroma_open_i : chain_open_i;
-  assign chain_open_ready_o = open_ready_i && !open_busy_q && !open_chroma;
-  assign chroma_open_ready_o = open_ready_i && !open_busy_q && open_chroma;
+  assign chain_open_ready_o = open_ready_i && open_gate && !open_chroma;
+  assign chroma_open_ready_o = open_ready_i && open_gate && open_chroma;
   assign chain_open_done_o = open_done_i && !open_owner_q;
   assign chroma_open_done_o = open_done_i && open_owner_q;
 
@@ -91,29 +96,38 @@ module dy_qt_link
   // Commits
   // ===========================================================================
 
-  logic commit_owner_q;
-  logic commit_hold_q;
-  logic commit_chroma;
+  // The commit leaves from a register, because its edges come through the
+  // held-set select of the walk level, which is too slow for the port. The
+  // register takes a commit only when empty, so no ready input reaches the
+  // owners.
+  logic           commit_chroma;
+  logic           commit_take;
+  dy_nbr_commit_t commit_q;
 
-  assign commit_chroma         = commit_hold_q ? commit_owner_q : !chain_commit_valid_i;
-  assign commit_valid_o        = commit_chroma ? chroma_commit_valid_i : chain_commit_valid_i;
-  assign chain_commit_ready_o  = !commit_chroma && commit_ready_i;
-  assign chroma_commit_ready_o = commit_chroma && commit_ready_i;
+  assign commit_chroma         = !chain_commit_valid_i;
+  assign commit_take           = !commit_full_q
+                              && (commit_chroma ? chroma_commit_valid_i : chain_commit_valid_i);
+  assign chain_commit_ready_o  = !commit_full_q && !commit_chroma;
+  assign chroma_commit_ready_o = !commit_full_q && commit_chroma;
   assign edge_set_o            = commit_chroma ? chroma_edge_set_i : chain_edge_set_i;
-
-  always_comb begin
-    commit_o        = commit_chroma ? chroma_commit_i : chain_commit_i;
-    commit_o.bottom = edge_bottom_i;
-    commit_o.right  = edge_right_i;
-  end
+  assign commit_valid_o        = commit_full_q;
+  assign commit_o              = commit_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      commit_hold_q  <= 1'b0;
-      commit_owner_q <= 1'b0;
-    end else begin
-      commit_hold_q  <= commit_valid_o && !commit_ready_i;
-      commit_owner_q <= commit_chroma;
+      commit_full_q <= 1'b0;
+    end else if (commit_take) begin
+      commit_full_q <= 1'b1;
+    end else if (commit_ready_i) begin
+      commit_full_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (commit_take) begin
+      commit_q        <= commit_chroma ? chroma_commit_i : chain_commit_i;
+      commit_q.bottom <= edge_bottom_i;
+      commit_q.right  <= edge_right_i;
     end
   end
 

@@ -286,10 +286,19 @@ module dy_qt_region
   assign buf_busy_o      = buf_busy_q;
   assign out_valid_o     = (hand_q == HandOut);
 
-  always_comb begin
-    out_o     = rec_q[chroma_buffer_q];
-    out_o.blk = blk_q[chroma_buffer_q];
+  // The record is complete once its copies have retired, so it is taken into
+  // the output register on the way to HandOut, which keeps the buffer select
+  // off the port
+  dy_region_info_t out_q;
+
+  always_ff @(posedge clk_i) begin
+    if ((hand_q == HandCopies) && (copy_count_i[chroma_buffer_q] == '0)) begin
+      out_q     <= rec_q[chroma_buffer_q];
+      out_q.blk <= blk_q[chroma_buffer_q];
+    end
   end
+
+  assign out_o = out_q;
 
   // ===========================================================================
   // Assertions
@@ -301,6 +310,16 @@ module dy_qt_region
     out_valid_o && !out_ready_i |=> out_valid_o && $stable(
       out_o
   ));
+
+  dy_region_info_t out_live;
+
+  always_comb begin
+    out_live     = rec_q[chroma_buffer_q];
+    out_live.blk = blk_q[chroma_buffer_q];
+  end
+
+  a_out_current :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o |-> (out_o == out_live));
 
   a_free_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

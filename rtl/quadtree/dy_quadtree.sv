@@ -109,21 +109,44 @@ module dy_quadtree
   end
 
   // ===========================================================================
-  // Picture size
+  // Descriptor
   // ===========================================================================
 
   // The descriptor is static while a job runs and settles at least three
-  // cycles before START, so the tiles take the picture size from registers
-  dy_pic_dim_t width_q;
-  dy_pic_dim_t height_q;
+  // cycles before START, so the tiles take the picture size, thresholds and
+  // weights from registers
+  dy_pic_dim_t    width_q;
+  dy_pic_dim_t    height_q;
+  dy_thresh_set_t thresh_q;
+  dy_weights_t    weights_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      width_q  <= '0;
-      height_q <= '0;
+      width_q   <= '0;
+      height_q  <= '0;
+      thresh_q  <= '0;
+      weights_q <= '0;
     end else begin
-      width_q  <= job_i.width;
-      height_q <= job_i.height;
+      width_q   <= job_i.width;
+      height_q  <= job_i.height;
+      thresh_q  <= thresh_i;
+      weights_q <= weights_i;
+    end
+  end
+
+  // ===========================================================================
+  // Candidate counts
+  // ===========================================================================
+
+  // The neighbor manager reports a fixed count, so a copy one cycle old is
+  // exact and keeps the port off the scheduler's paths
+  logic [NumTiles-1:0][NumLevels-1:0][2:0] cand_num_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cand_num_q <= '0;
+    end else begin
+      cand_num_q <= cand_num_i;
     end
   end
 
@@ -162,8 +185,8 @@ module dy_quadtree
         .lead_rows_i          (lead_rows_q),
         .width_i              (width_q),
         .height_i             (height_q),
-        .weights_i            (weights_i),
-        .thresh_i             (thresh_i),
+        .weights_i            (weights_q),
+        .thresh_i             (thresh_q),
         .lambda_i             (lambda_i),
         .ctu_valid_i          (ctu_valid_i[t]),
         .ctu_info_i           (ctu_info_i[t]),
@@ -177,7 +200,7 @@ module dy_quadtree
         .open_ready_i         (tile_open_ready[t]),
         .open_o               (tile_open[t]),
         .open_done_i          (open_done_i[t]),
-        .cand_num_i           (cand_num_i[t]),
+        .cand_num_i           (cand_num_q[t]),
         .commit_valid_o       (tile_commit_valid[t]),
         .commit_ready_i       (tile_commit_ready[t]),
         .commit_o             (tile_commit[t]),
@@ -274,6 +297,19 @@ module dy_quadtree
     );
   end
 
+  // ===========================================================================
+  // Region records
+  // ===========================================================================
+
+  // Records leave from a register, because the pick over four records of
+  // some 1,400 bits does not fit in front of the port. The register takes a
+  // record only when empty.
+  logic            region_pick_valid;
+  logic            region_take;
+  logic            region_full_q;
+  dy_region_info_t region_pick;
+  dy_region_info_t region_q;
+
   dy_qt_arb #(
       .data_t(dy_region_info_t),
       .NumIn (NumTiles)
@@ -283,10 +319,31 @@ module dy_quadtree
       .in_valid_i (tile_out_valid),
       .in_ready_o (tile_out_ready),
       .in_data_i  (tile_out),
-      .out_valid_o(out_region_valid_o),
-      .out_ready_i(out_region_ready_i),
-      .out_data_o (out_region_o)
+      .out_valid_o(region_pick_valid),
+      .out_ready_i(!region_full_q),
+      .out_data_o (region_pick)
   );
+
+  assign region_take = region_pick_valid && !region_full_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      region_full_q <= 1'b0;
+    end else if (region_take) begin
+      region_full_q <= 1'b1;
+    end else if (out_region_ready_i) begin
+      region_full_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (region_take) begin
+      region_q <= region_pick;
+    end
+  end
+
+  assign out_region_valid_o = region_full_q;
+  assign out_region_o       = region_q;
 
   // Region reads answer one cycle later from the addressed tile
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -303,6 +360,10 @@ module dy_quadtree
   // Scheduler
   // ===========================================================================
 
+  // The scheduler takes the reference slots of an open out of use from the
+  // cycle in which the open is offered, which keeps open_ready_i off its
+  // paths. An offered open always goes out in the end, and its tile has no
+  // pass on those slots meanwhile.
   dy_sched #(
       .NumReq(NumReq)
   ) u_sched (
@@ -314,7 +375,7 @@ module dy_quadtree
       .req_class_i  (tile_pass_class),
       .req_burst_i  (tile_pass_burst),
       .grant_o      (tile_pass_grant),
-      .open_fire_i  (open_valid_o && open_ready_i),
+      .open_fire_i  (open_valid_o),
       .open_tile_i  (open_o.tile),
       .open_level_i (open_o.level),
       .open_chroma_i(open_o.chroma),
@@ -355,7 +416,11 @@ module dy_quadtree
 
   a_size_settled :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    start_i |-> (width_q == job_i.width) && (height_q == job_i.height));
+    start_i |-> (width_q == job_i.width) && (height_q == job_i.height)
+                && (thresh_q == thresh_i) && (weights_q == weights_i));
+
+  a_cand_num_fixed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $stable(cand_num_i));
 
   for (genvar lane = 0; lane < RdoLanes; lane++) begin : g_rdo_check
     a_rdo_stable :
