@@ -176,6 +176,8 @@ module dy_qt_tile
   logic           [          1:0]      chroma_copies_q;
   dy_cost_t                            split_cost_q;
   dy_cost_t                            part_cost_q;
+  dy_cost_t       [          1:0]      split_part_q;
+  dy_cost_t       [          1:0]      part_part_q;
 
   // ===========================================================================
   // Walk signals
@@ -558,8 +560,8 @@ module dy_qt_tile
       luma_seq_q   <= 1'b0;
       info_q       <= '0;
       ctx_q        <= '0;
-      split_cost_q <= '0;
-      part_cost_q  <= '0;
+      split_part_q <= '0;
+      part_part_q  <= '0;
     end else if (start_i) begin
       state_q    <= StCtuWait;
       ctx_q      <= '0;
@@ -582,12 +584,14 @@ module dy_qt_tile
           end
         end
 
-        // Flag rates are formed once per CTU
+        // Flag rates are formed once per CTU, from two partial products
         StCtuStart: begin
-          split_cost_q <= dy_cost_t'((64'(ctx_q.lambda) * 64'(weights_i.split)) >> 12);
-          part_cost_q  <= dy_cost_t'((64'(ctx_q.lambda) * 64'(weights_i.part)) >> 12);
-          region_q     <= '0;
-          state_q      <= StRegion;
+          split_part_q[0] <= dy_cost_t'(64'(ctx_q.lambda) * 64'(weights_i.split[5:0]));
+          split_part_q[1] <= dy_cost_t'(64'(ctx_q.lambda) * 64'(weights_i.split[11:6]));
+          part_part_q[0]  <= dy_cost_t'(64'(ctx_q.lambda) * 64'(weights_i.part[5:0]));
+          part_part_q[1]  <= dy_cost_t'(64'(ctx_q.lambda) * 64'(weights_i.part[11:6]));
+          region_q        <= '0;
+          state_q         <= StRegion;
         end
 
         StRegion: begin
@@ -631,6 +635,18 @@ module dy_qt_tile
 
         default: state_q <= StIdle;
       endcase
+    end
+  end
+
+  // The sums settle in the first cycle of StRegion, and the walk reads them
+  // at the capture's done pulse, several cycles later
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      split_cost_q <= '0;
+      part_cost_q  <= '0;
+    end else begin
+      split_cost_q <= (split_part_q[0] + (split_part_q[1] << 6)) >> 12;
+      part_cost_q  <= (part_part_q[0] + (part_part_q[1] << 6)) >> 12;
     end
   end
 

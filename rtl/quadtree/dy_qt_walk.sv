@@ -125,6 +125,20 @@ module dy_qt_walk
     return {y8[1], x8[1], y8[0], x8[0]};
   endfunction
 
+  // Node sums are added in two halves, the upper one for both carries,
+  // because a 48-bit ripple does not fit behind the level select
+  localparam int unsigned HalfWidth = CostWidth / 2;
+
+  function automatic dy_cost_t cost_add(dy_cost_t a, dy_cost_t b);
+    logic [HalfWidth:0] low;
+    logic [HalfWidth:0] high;
+    logic [HalfWidth:0] high_carry;
+    low        = {1'b0, a[HalfWidth-1:0]} + {1'b0, b[HalfWidth-1:0]};
+    high       = {1'b0, a[CostWidth-1:HalfWidth]} + {1'b0, b[CostWidth-1:HalfWidth]};
+    high_carry = {a[CostWidth-1:HalfWidth], 1'b1} + {b[CostWidth-1:HalfWidth], 1'b1};
+    return {low[HalfWidth] ? high_carry[HalfWidth:1] : high[HalfWidth-1:0], low[HalfWidth-1:0]};
+  endfunction
+
   // ===========================================================================
   // Node state
   // ===========================================================================
@@ -159,6 +173,7 @@ module dy_qt_walk
   logic      [NumLevels-1:0][1:0] copying_q;
 
   // Commit and copy of one finish step
+  dy_level_t                      fin_level_q;
   logic                           commit_sent_q;
   logic                           copy_sent_q;
   logic                           commit_fire;
@@ -486,8 +501,8 @@ module dy_qt_walk
             pu_flag_q[node_child_q[0]] <= eng_flag[0];
             pu_idx_q[node_child_q[0]]  <= eng_idx[0];
             pu_rem_q[node_child_q[0]]  <= eng_rem[0];
-            node_sum_q[1]              <= node_sum_q[1] + eng_cost[0];
-            node_flag_sum_q[1]         <= node_flag_sum_q[1] + eng_cost[0];
+            node_sum_q[1]              <= cost_add(node_sum_q[1], eng_cost[0]);
+            node_flag_sum_q[1]         <= cost_add(node_flag_sum_q[1], eng_cost[0]);
           end
           // The next 4x4 opens without a pass through StAdvance. A stop rule
           // that fires meanwhile is taken in StPuWait and cancels that PU.
@@ -574,8 +589,8 @@ module dy_qt_walk
           if (act_q == Level32) begin
             state_q <= StIdle;
           end else begin
-            node_sum_q[act_q+1]      <= node_sum_q[act_q+1] + node_cost_q;
-            node_flag_sum_q[act_q+1] <= node_flag_sum_q[act_q+1] + node_cost_q;
+            node_sum_q[act_q+1]      <= cost_add(node_sum_q[act_q+1], node_cost_q);
+            node_flag_sum_q[act_q+1] <= cost_add(node_flag_sum_q[act_q+1], node_cost_q);
             act_q                    <= act_q + 2'd1;
             state_q                  <= StAdvance;
             if (up_open) begin
@@ -605,6 +620,19 @@ module dy_qt_walk
   assign commit_fire    = commit_valid_o && commit_ready_i;
   assign copy_fire      = copy_valid_o && copy_ready_i;
   assign finish_done    = (commit_sent_q || commit_fire) && (copy_sent_q || copy_fire);
+
+  // The held-set select of the finish step has its own copy of the level, so
+  // the wide edge select of the store does not load act_q. The copy is loaded
+  // in the states that lead into StPuFinish and StNodeFinish.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fin_level_q <= Level4;
+    end else if (state_q == StPuWait) begin
+      fin_level_q <= Level4;
+    end else if (state_q inside {StResolve, StDrain}) begin
+      fin_level_q <= act_q;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -639,7 +667,7 @@ module dy_qt_walk
     commit_o.mode  = eng_mode[act_q];
   end
 
-  assign edge_set_o   = {1'b0, act_q, eng_cand[act_q], bank_o[act_q]};
+  assign edge_set_o   = {1'b0, fin_level_q, eng_cand[fin_level_q], bank_o[fin_level_q]};
   assign copy_set_o   = {1'b0, act_q, eng_cand[act_q], bank_o[act_q]};
   assign copy_level_o = act_q;
   assign copy_x4_o    = node_x4_q[act_q][2:0];
@@ -724,6 +752,10 @@ module dy_qt_walk
   a_capture_before_commit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     commit_valid_o |-> ((node_open_q & ancestors) == ancestors));
+
+  a_finish_level :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (state_q inside {StPuFinish, StNodeFinish}) |-> (fin_level_q == act_q));
 
   a_engine_start_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (eng_start & ~eng_idle) == '0);
