@@ -56,21 +56,16 @@ module dy_qt_link
 
   logic open_busy_q;
   logic open_owner_q;
-  logic commit_full_q;
   logic open_hold_q;
   logic open_hold_chroma_q;
   logic open_chroma;
-  logic open_gate;
 
-  // A waiting open keeps its owner until it is accepted. A new open waits
-  // while a commit of this tile is still held below, so that the capture
-  // sees every commit that went before it.
-  assign open_gate = !open_busy_q && (open_hold_q || !commit_full_q);
+  // A waiting open keeps its owner until it is accepted
   assign open_chroma = open_hold_q ? open_hold_chroma_q : !chain_open_valid_i;
-  assign open_valid_o = open_gate && (open_chroma ? chroma_open_valid_i : chain_open_valid_i);
+  assign open_valid_o = !open_busy_q && (open_chroma ? chroma_open_valid_i : chain_open_valid_i);
   assign open_o = open_chroma ? chroma_open_i : chain_open_i;
-  assign chain_open_ready_o = open_ready_i && open_gate && !open_chroma;
-  assign chroma_open_ready_o = open_ready_i && open_gate && open_chroma;
+  assign chain_open_ready_o = open_ready_i && !open_busy_q && !open_chroma;
+  assign chroma_open_ready_o = open_ready_i && !open_busy_q && open_chroma;
   assign chain_open_done_o = open_done_i && !open_owner_q;
   assign chroma_open_done_o = open_done_i && open_owner_q;
 
@@ -96,35 +91,37 @@ module dy_qt_link
   // Commits
   // ===========================================================================
 
-  // The commit leaves from a register, because its edges come through the
-  // held-set select of the walk level, which is too slow for the port. The
-  // register takes a commit only when empty, so no ready input reaches the
-  // owners.
+  // A commit is taken into a register in the cycle after its owner offers it
+  // and goes out from there, because its edges come through the held-set
+  // select of the store, which is too slow for the port. The owner still
+  // sees the port's own handshake, so it moves on only once the neighbor
+  // manager has the commit.
   logic           commit_chroma;
-  logic           commit_take;
+  logic           commit_full_q;
+  logic           commit_owner_q;
   dy_nbr_commit_t commit_q;
 
   assign commit_chroma         = !chain_commit_valid_i;
-  assign commit_take           = !commit_full_q
-                              && (commit_chroma ? chroma_commit_valid_i : chain_commit_valid_i);
-  assign chain_commit_ready_o  = !commit_full_q && !commit_chroma;
-  assign chroma_commit_ready_o = !commit_full_q && commit_chroma;
   assign edge_set_o            = commit_chroma ? chroma_edge_set_i : chain_edge_set_i;
   assign commit_valid_o        = commit_full_q;
   assign commit_o              = commit_q;
+  assign chain_commit_ready_o  = commit_full_q && !commit_owner_q && commit_ready_i;
+  assign chroma_commit_ready_o = commit_full_q && commit_owner_q && commit_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      commit_full_q <= 1'b0;
-    end else if (commit_take) begin
-      commit_full_q <= 1'b1;
+      commit_full_q  <= 1'b0;
+      commit_owner_q <= 1'b0;
+    end else if (!commit_full_q) begin
+      commit_full_q  <= chain_commit_valid_i || chroma_commit_valid_i;
+      commit_owner_q <= commit_chroma;
     end else if (commit_ready_i) begin
       commit_full_q <= 1'b0;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (commit_take) begin
+    if (!commit_full_q) begin
       commit_q        <= commit_chroma ? chroma_commit_i : chain_commit_i;
       commit_q.bottom <= edge_bottom_i;
       commit_q.right  <= edge_right_i;
@@ -217,6 +214,10 @@ module dy_qt_link
         rdo_req_o[lane]
     ));
   end
+
+  a_commit_owner_waits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    commit_full_q |-> (commit_owner_q ? chroma_commit_valid_i : chain_commit_valid_i));
 
   a_open_done_owner :
   assert property (@(posedge clk_i) disable iff (!rst_ni) open_done_i |-> open_busy_q);
