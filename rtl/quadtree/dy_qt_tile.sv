@@ -79,6 +79,7 @@ module dy_qt_tile
     StIdle,
     StCtuWait,
     StCtuStart,
+    StCtuRate,
     StRegion,
     StWalk,
     StRegionDone,
@@ -585,13 +586,18 @@ module dy_qt_tile
         end
 
         // Flag rates are formed once per CTU, from two partial products
+        // whose sums settle in StCtuRate, before the walk starts
         StCtuStart: begin
           split_part_q[0] <= dy_cost_t'(64'(ctx_q.lambda) * 64'(weights_i.split[5:0]));
           split_part_q[1] <= dy_cost_t'(64'(ctx_q.lambda) * 64'(weights_i.split[11:6]));
           part_part_q[0]  <= dy_cost_t'(64'(ctx_q.lambda) * 64'(weights_i.part[5:0]));
           part_part_q[1]  <= dy_cost_t'(64'(ctx_q.lambda) * 64'(weights_i.part[11:6]));
           region_q        <= '0;
-          state_q         <= StRegion;
+          state_q         <= StCtuRate;
+        end
+
+        StCtuRate: begin
+          state_q <= StRegion;
         end
 
         StRegion: begin
@@ -638,8 +644,8 @@ module dy_qt_tile
     end
   end
 
-  // The sums settle in the first cycle of StRegion, and the walk reads them
-  // at the capture's done pulse, several cycles later
+  // The partial products change only in StCtuStart, so the sums are
+  // registered every cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       split_cost_q <= '0;
