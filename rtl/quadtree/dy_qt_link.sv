@@ -91,29 +91,40 @@ module dy_qt_link
   // Commits
   // ===========================================================================
 
-  logic commit_owner_q;
-  logic commit_hold_q;
-  logic commit_chroma;
+  // A commit is taken into a register in the cycle after its owner offers it
+  // and goes out from there, because its edges come through the held-set
+  // select of the store, which is too slow for the port. The owner still
+  // sees the port's own handshake, so it moves on only once the neighbor
+  // manager has the commit.
+  logic           commit_chroma;
+  logic           commit_full_q;
+  logic           commit_owner_q;
+  dy_nbr_commit_t commit_q;
 
-  assign commit_chroma         = commit_hold_q ? commit_owner_q : !chain_commit_valid_i;
-  assign commit_valid_o        = commit_chroma ? chroma_commit_valid_i : chain_commit_valid_i;
-  assign chain_commit_ready_o  = !commit_chroma && commit_ready_i;
-  assign chroma_commit_ready_o = commit_chroma && commit_ready_i;
+  assign commit_chroma         = !chain_commit_valid_i;
   assign edge_set_o            = commit_chroma ? chroma_edge_set_i : chain_edge_set_i;
-
-  always_comb begin
-    commit_o        = commit_chroma ? chroma_commit_i : chain_commit_i;
-    commit_o.bottom = edge_bottom_i;
-    commit_o.right  = edge_right_i;
-  end
+  assign commit_valid_o        = commit_full_q;
+  assign commit_o              = commit_q;
+  assign chain_commit_ready_o  = commit_full_q && !commit_owner_q && commit_ready_i;
+  assign chroma_commit_ready_o = commit_full_q && commit_owner_q && commit_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      commit_hold_q  <= 1'b0;
+      commit_full_q  <= 1'b0;
       commit_owner_q <= 1'b0;
-    end else begin
-      commit_hold_q  <= commit_valid_o && !commit_ready_i;
+    end else if (!commit_full_q) begin
+      commit_full_q  <= chain_commit_valid_i || chroma_commit_valid_i;
       commit_owner_q <= commit_chroma;
+    end else if (commit_ready_i) begin
+      commit_full_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!commit_full_q) begin
+      commit_q        <= commit_chroma ? chroma_commit_i : chain_commit_i;
+      commit_q.bottom <= edge_bottom_i;
+      commit_q.right  <= edge_right_i;
     end
   end
 
@@ -203,6 +214,10 @@ module dy_qt_link
         rdo_req_o[lane]
     ));
   end
+
+  a_commit_owner_waits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    commit_full_q |-> (commit_owner_q ? chroma_commit_valid_i : chain_commit_valid_i));
 
   a_open_done_owner :
   assert property (@(posedge clk_i) disable iff (!rst_ni) open_done_i |-> open_busy_q);
