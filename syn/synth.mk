@@ -7,7 +7,8 @@
 # SYNTH_TIMEOUT seconds or SYNTH_MEMORY kB of virtual memory fails.
 SYNTH_VARIANT ?= 10b
 SYNTH_UNITS   ?= dy_regs dy_fetch dy_pruner dy_neighbor dy_pred dy_rdo dy_quadtree dy_sched dy_packer
-SYNTH_PARTS   ?= dy_rdo_xform_fwd32 dy_rdo_xform_inv32 dy_rdo_xform_fwd8 dy_rdo_xform_inv8 \
+SYNTH_PARTS   ?= dy_qt_tile dy_quadtree_own dy_pred_array dy_pred_own dy_nbr_refs dy_neighbor_own \
+                 dy_rdo_fast dy_rdo_xform_fwd32 dy_rdo_xform_inv32 dy_rdo_xform_fwd8 dy_rdo_xform_inv8 \
                  dy_rdo_quant dy_rdo_rate_small dy_rdo_rate_large \
                  dy_rdo_load_small dy_rdo_col_small dy_rdo_out_small \
                  dy_rdo_load_large dy_rdo_col_large dy_rdo_out_large \
@@ -31,6 +32,19 @@ synth_scope_dy_imd_8b            = u_top.
 synth_module_dy_imd_10b          = dy_imd_10b
 synth_hier_dy_imd_10b            = 1
 synth_scope_dy_imd_10b           = u_top.
+
+# Parts of the units whose whole run does not finish here: one quadtree tile
+# (the four differ only in their tile number) and the quadtree's own logic,
+# the predictor's and the neighbor manager's own logic, each with the large
+# submodule as a black box, and that submodule alone
+synth_hier_dy_qt_tile            = 1
+synth_module_dy_quadtree_own     = dy_quadtree
+synth_blackboxes_dy_quadtree_own = dy_qt_tile
+synth_module_dy_pred_own         = dy_pred
+synth_blackboxes_dy_pred_own     = dy_pred_array
+synth_memory_bits_dy_pred_own    = 4864
+synth_module_dy_neighbor_own     = dy_neighbor
+synth_blackboxes_dy_neighbor_own = dy_nbr_slot
 
 # Parts of the RDO datapath: the transforms of each size and direction, and
 # each lane with its four transforms. The transforms cannot be left as black
@@ -84,6 +98,9 @@ synth_hier_dy_rdo_lane_small     = 1
 synth_module_dy_rdo_lane_large   = dy_rdo_lane
 synth_params_dy_rdo_lane_large   = LargeLane 1
 synth_hier_dy_rdo_lane_large     = 1
+
+# The 4x4 fast path, kept hierarchical because its flat run stops in ABC
+synth_hier_dy_rdo_fast           = 1
 
 # Two flop arrays exceed the flow's 4,096-bit guard on inferred memories. The
 # pruner accumulates the 8x8 histograms of two buffers in 2 x 2,432 bits with
