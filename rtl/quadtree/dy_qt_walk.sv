@@ -130,13 +130,13 @@ module dy_qt_walk
   localparam int unsigned HalfWidth = CostWidth / 2;
 
   function automatic dy_cost_t cost_add(dy_cost_t a, dy_cost_t b);
-    logic [HalfWidth:0] low;
-    logic [HalfWidth:0] high;
-    logic [HalfWidth:0] high_carry;
+    logic [HalfWidth:0]   low;
+    logic [HalfWidth-1:0] high;
+    logic [HalfWidth-1:0] high_carry;
     low        = {1'b0, a[HalfWidth-1:0]} + {1'b0, b[HalfWidth-1:0]};
-    high       = {1'b0, a[CostWidth-1:HalfWidth]} + {1'b0, b[CostWidth-1:HalfWidth]};
-    high_carry = {a[CostWidth-1:HalfWidth], 1'b1} + {b[CostWidth-1:HalfWidth], 1'b1};
-    return {low[HalfWidth] ? high_carry[HalfWidth:1] : high[HalfWidth-1:0], low[HalfWidth-1:0]};
+    high       = a[CostWidth-1:HalfWidth] + b[CostWidth-1:HalfWidth];
+    high_carry = a[CostWidth-1:HalfWidth] + b[CostWidth-1:HalfWidth] + HalfWidth'(1);
+    return {low[HalfWidth] ? high_carry : high, low[HalfWidth-1:0]};
   endfunction
 
   // ===========================================================================

@@ -226,8 +226,13 @@ module dy_rdo_rate
   // Mode bits and lambda product
   // ===========================================================================
 
+  // The slot's lambda is taken with its mode bits, a stage ahead of the
+  // multiply, because the 16-slot select and the multiply do not fit one
+  // cycle. The slot's entry holds until the product is formed.
+
   logic     [              BitsWidth:0] bits_sum;
   dy_bits_t                             bits_q;
+  dy_lambda_t                           lambda_q;
   logic                                 cbf_q;
   logic     [            PartWidth-1:0] part_low_q;
   logic     [            PartWidth-1:0] part_high_q;
@@ -239,9 +244,10 @@ module dy_rdo_rate
 
   always_ff @(posedge clk_i) begin
     bits_q      <= bits_sum[BitsWidth] ? '1 : bits_sum[BitsWidth-1:0];
+    lambda_q    <= lambda_i[half_pipe_q[1]];
     cbf_q       <= bits_cbf_q;
-    part_low_q  <= PartWidth'(lambda_i[half_pipe_q[2]] * bits_q[HalfBits-1:0]);
-    part_high_q <= PartWidth'(lambda_i[half_pipe_q[2]] * bits_q[BitsWidth-1:HalfBits]);
+    part_low_q  <= PartWidth'(lambda_q * bits_q[HalfBits-1:0]);
+    part_high_q <= PartWidth'(lambda_q * bits_q[BitsWidth-1:HalfBits]);
     cbf2_q      <= cbf_q;
     bits2_q     <= bits_q;
   end
@@ -257,6 +263,10 @@ module dy_rdo_rate
 
 
 `ifndef SYNTHESIS
+  a_lambda_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                                       valid_pipe_q[2] |-> lambda_q == lambda_i[half_pipe_q[2]]);
+
   a_first_then_last :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                                        valid_i && first_i && last_i |-> log2n_i == 4'd2);
