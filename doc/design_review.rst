@@ -22,7 +22,11 @@ request port per lane with the registered ports of the fast path, and the
 registered picture size, forced levels and candidate pick of the quadtree.
 That review found no fault in the paused passes, the candidate list (every
 combination of pruner and neighbor modes gives six distinct modes), the
-held-set write ports or the quadtree registers. Test names refer to ``dv/tb/tests.list``
+held-set write ports or the quadtree registers. DR-28 and DR-29 come from a
+review of the re-timed paths (microarchitecture section 10) from the
+documents alone, which found no fault in the commit register's ordering, the
+scheduler's early release of an offered open's slots, the per-CTU budget or
+the rate unit's early λ. Test names refer to ``dv/tb/tests.list``
 (``make test``), ``dv/tb/tests_long.list`` (``make test-tb-long``) and the
 unit test lists.
 
@@ -344,3 +348,44 @@ The findings are listed in the following table.
      - ``make coverage`` fails when an excluded bin is hit, so the exclusion
        list itself is right.
      - closed
+   * - DR-28
+     - medium
+     - The commit register of ``dy_qt_link`` adds one cycle to every 4×4
+       loop, so the 8-bit step sum rises from 33 to 34 cycles and the
+       10-bit minimum from 34 to 35. Take the DR-23 case with passes held to
+       the plan's limit of 8 cycles: another tile's pass issues its first
+       beat in the cycle in which a 4×4 PU's first pass is taken, so that
+       pass issues 7 cycles late. The loop was exactly 40 cycles and is now
+       41 in the 8-bit variant and 42 in the 10-bit variant, with no other
+       4×4 PU and nothing queued in the predictor. With the measured
+       10-cycle passes it is 43. One pass already running when a 4×4 pass
+       arrives is the normal case at 92 % predictor busy, so even a bound of
+       8 cycles on the pause no longer closes DR-23, and the loop's margin
+       with no competition at all is 6 cycles.
+     - None yet. The cycle has to be won back elsewhere on the chain, or
+       the pause bound of DR-23 set to 7 cycles. Offering the commit around
+       the register would bring back the path that the register removed.
+       Either change is a design change that has not been made.
+     - The quadtree monitor's ``PERF`` lines of ``perf_4k_off`` give the
+       loop minimum, which should read 34 (8-bit) once re-run. The
+       throughput rows of the README are from the previous release and
+       were not re-run on this tree.
+     - open, listed in the README's known issues
+   * - DR-29
+     - low
+     - The chain timing table of microarchitecture section 3.2 still adds up
+       to 33 cycles and says that the medians of its last three steps equal
+       the table, while section 10 and the README add one cycle per commit.
+       Neither says which step grows. From section 10 (the owner sees the
+       port's own handshake) the step from last RDO response to commit
+       accepted becomes 2 cycles, so the monitor's medians can no longer
+       equal the table. DR-20, DR-23, DR-26 and section 4.1 also give 33 as
+       the step sum.
+     - Give the commit register its own row in the section 3.2 table (or
+       set the step to 2 cycles) and carry the sum of 34 into section 4.1,
+       DR-20 and DR-23. DR-26 keeps its figures as the state it closed.
+     - ``perf_4k_off`` of ``make test-tb-long``, medians of the loop steps
+       against the table
+     - closed for section 3.2, which has the commit register's row, and
+       section 10, which gives the sums of 34 and 35. The throughput runs
+       were not re-run on this tree.

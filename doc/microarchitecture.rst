@@ -317,12 +317,14 @@ Step                                                    Cycles
 references ready to first pass taken by the predictor   1
 shortlist to RDO request offered                        1
 last RDO response to commit offered                     1
+commit offered to commit sent by the tile link          1
 commit accepted to next open offered                    1
 ======================================================  ======
 
 The quadtree monitor prints every step of the loop in the throughput runs of
-``make test-tb-long``. In the 8-bit ``perf_4k_off`` run the medians of the
-last three steps equal the table. The first pass is taken after a median of
+``make test-tb-long``. In the 8-bit ``perf_4k_off`` run of the previous
+release, before the tile link registered its commit (section 10), the
+medians of the other steps equalled the table. The first pass is taken after a median of
 10 cycles there, because the passes of the other tiles compete for the
 predictor.
 
@@ -519,9 +521,10 @@ The request queue adds one cycle ahead of the issue, and the result
 registers of ``dy_rdo`` one cycle after the lane. A lone 4×4 therefore takes
 12 cycles from the request to the data beat and 14 cycles to the response,
 one and two cycles more than before the port registers. The 4×4 loop's
-steps then add up to 33 cycles in the 8-bit variant and 34 in the 10-bit
+steps then added up to 33 cycles in the 8-bit variant and 34 in the 10-bit
 variant, counted from the done pulse of an open (design review DR-26), which
-equals the shortest loop measured by ``make test-tb-long``. The RDO unit test
+equals the shortest loop measured by ``make test-tb-long`` on the previous
+release. The commit register of section 10 adds one cycle to both. The RDO unit test
 ``dr10`` (``make test-unit-rdo-8b`` and ``make test-unit-rdo-10b``)
 measures both in both variants. The unit test ``quad_burst`` requests 40
 4×4 TUs of all four tiles and all three planes on consecutive cycles, in
@@ -918,3 +921,56 @@ ARID                       job tag             none, the tag is static in a job
 Each of the three units is synthesized alone with 30 % of the cycle on every
 port by ``make synth-dy_fetch``, ``make synth-dy_packer`` and
 ``make synth-dy_regs``.
+
+10 Re-timed Paths
+=================
+
+Paths that did not leave 174 ps (10 % of the cycle) in the synthesis of the
+quadtree, predictor and RDO parts were re-timed as listed in the following
+table. The top-level tests stay bit-exact with every change.
+
+==================================  =====================================  ========================
+Path                                Change                                 Latency
+==================================  =====================================  ========================
+Job descriptor to the tiles         thresholds, weights and candidate      none, static in a job
+(``dy_quadtree``)                   counts are registered
+Open to the scheduler's burst lock  the scheduler takes a slot out of use  none
+                                    when an open is offered, not when it
+                                    is accepted
+Chroma response to its cost sum     the response is registered before the  one cycle per chroma
+(``dy_qt_chroma``)                  48-bit add                             decision
+Held-set edge select to the commit  the tile link registers the commit     one cycle per commit
+port (``dy_qt_link``)               and offers it from there, and the
+                                    owner sees the port's own handshake
+Region record to the packer         the record leaves from a register      one cycle per region
+                                    after the arbiter
+Split and part flag rates           each product is two partial products,  one cycle per CTU
+(``dy_qt_tile``)                    summed in a CTU state of their own
+                                    (``StCtuRate``)
+Node sums (``dy_qt_walk``)          carry-select add in two halves, and    none
+                                    the held-set edge select from its own
+                                    level register
+Shortlist accumulators and retire   registered one-hot selects, decoded a  none
+(``dy_pred_short``)                 cycle early from the SATD unit's
+                                    ``tag_next_o``
+Block SATD (``dy_satd``)            eight partial sums of eight, the last  none
+                                    level in the block stage
+λ times bits in the rate unit       the slot's λ is registered with its    none
+(``dy_rdo_rate``)                   mode bits, a stage ahead of the
+                                    multiply
+==================================  =====================================  ========================
+
+An offered open is always accepted later, and its tile has no pass on the
+reopened slots meanwhile, so taking the slots out of use one or more cycles
+early removes no pass that could have run. The commit register takes a
+commit only when empty, and a new open of the tile waits behind it, so the
+neighbor manager still sees every commit before the open that follows it
+(``a_walk_commit_direct``, ``a_nbr_open_commit``). The commit register adds
+the fifth step of the table of section 3.2, so the 4×4 loop's steps add up
+to 34 cycles in the 8-bit variant and 35 in the 10-bit variant (design
+review DR-28). The rate unit asserts that
+the slot's λ has not changed when the product is formed (``a_lambda_held``).
+
+The load, column and output stages of each RDO lane share one strip and
+block sequencer with its gap check (``dy_rdo_seq``). The column stage waits
+twice the size difference after a larger TU, and the other two wait once.

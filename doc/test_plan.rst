@@ -192,22 +192,24 @@ modes. ``make test-rdcost`` runs both tests in both variants and prints the
 tables.
 
 The following table gives the summed RD cost above the exhaustive search,
-measured by ``make test-rdcost``. The design column holds the design with its
-pruner, bit-exact against the fast model. The second column is the same fast
-search without pruner modes, as the design was before the pruner was built.
+measured by ``make test-rdcost``. The design column comes from ``rdcost``,
+whose streams matched the model on every beat, and the second column from
+``rdcost_model``, the same fast search with the pruner modes left out of the
+six-entry list.
 
 =====  ==============  ==============  ==============  ==============
 QP     8-bit design    8-bit without   10-bit design   10-bit without
 =====  ==============  ==============  ==============  ==============
-22     5.28 %          30.40 %         4.85 %          26.39 %
-27     4.20 %          28.97 %         3.41 %          24.37 %
-32     2.93 %          29.68 %         2.59 %          28.01 %
-37     3.39 %          31.20 %         2.55 %          30.96 %
+22     4.78 %          5.11 %          3.86 %          5.06 %
+27     3.54 %          4.54 %          2.64 %          3.37 %
+32     2.48 %          3.95 %          2.57 %          2.89 %
+37     3.40 %          4.78 %          2.78 %          4.41 %
 =====  ==============  ==============  ==============  ==============
 
 The sums are dominated by the noise picture, whose fast search is within 2 %
-of the exhaustive search. Single pictures are further away at QP 22: smptehdbars by 20.56 % (8-bit) and 15.90 % (10-bit),
-testsrc2 by 10.64 % and 9.19 %.
+of the exhaustive search. Single pictures are further away: smptehdbars by
+17.00 % (8-bit) and 8.24 % (10-bit) at QP 22 and by 8.62 % (10-bit) at QP
+37, and testsrc2 by 8.86 % (8-bit) at QP 22.
 
 Covergroups (``dv/tb/dy_tb_cov.svh``) are sampled from every syntax record the
 scoreboard receives: the luma mode at every PU size and its MPM index, the
@@ -763,14 +765,12 @@ The following checks are not in place yet:
   ``dr07_fire`` and ``chroma_overlap`` make them likely and check the output.
 * DR-06 and DR-08 are checked only through bit-exact output. Their assertions
   on capture order and copy count belong to the RTL.
-* The unit testbenches run one PU or a few requests at a time on one tile's
-  buffers and do not interleave tiles.
 
 10 Continuous Integration
 =========================
 
 10.1 Stages
-----------
+-----------
 
 ``.ci/run`` installs the packages it needs and then runs the stages of the
 following table. The whole run must finish within 30 minutes on an 8-core
@@ -812,7 +812,7 @@ of ``make model-hevc`` that also writes the streams for ffmpeg, and
 ``make model-selftest`` runs it alone.
 
 10.2 Random Initial State
-------------------------
+-------------------------
 
 Every bench is built with ``--x-assign unique --x-initial unique``, and every
 test runs with ``+verilator+rand+reset+2``, so every flop and memory without
@@ -829,7 +829,7 @@ list from the two further initial states, 1,000 and 2,000 above its seed, so
 that with ``make test`` every default test runs from three.
 
 10.3 Mutant Runs
----------------
+----------------
 
 Copies of their own are built with the flags of the product's own benches,
 so the compiler cache filled by the test stage serves every file that a
@@ -857,7 +857,7 @@ reads. The digest changes with any change of those files, and the proof then
 runs again in CI.
 
 10.4 Checks Outside CI
----------------------
+----------------------
 
 The following checks were part of CI before its cost was cut and are now run
 by another make target. No other check left CI.
