@@ -10,15 +10,15 @@ flow scripts found at ``$FLOW_HOME``. Synthesis, layout and whole-design
 timing read the same constraint file, ``syn/constraint.sdc``, whose values
 are given in the following table.
 
-=========================  ===================  =================================
-Constraint                 Value                Applies to
-=========================  ===================  =================================
-Clock ``clk_i``            1,739 ps             every flop and macro
-Maximum port delay         522 ps (30 %)        every input and output
-Minimum port delay         87 ps (5 %)          every input and output
+=========================  =====================  =================================
+Constraint                 Value                  Applies to
+=========================  =====================  =================================
+Clock ``clk_i``            1,739 ps               every flop and macro
+Maximum port delay         522 ps (30 %)          every input and output
+Minimum port delay         87 ps (5 %)            every input and output
 Input drive                ``BUFx2_ASAP7_75t_R``  every input
-Output load                3.898 fF             every output
-=========================  ===================  =================================
+Output load                3.898 fF               every output
+=========================  =====================  =================================
 
 The port delays model APB, AXI4 and AXI4-Stream neighbours that launch and
 capture in registers behind interconnect. The minimum delays set the hold
@@ -41,7 +41,38 @@ reset pins and at the port gating of the top. Both are timed in layout.
 ``make synth`` runs the flow's synthesis of every unit alone under the
 10-bit configuration and times the netlist at the slow corner with
 ``syn/sta.tcl``. Each run has a limit of 2,400 s and 12 GB of virtual
-memory, and a run that reaches either fails. ``make synth-<run>`` runs one.
+memory, and a run that reaches either fails. ``make synth-<run>`` runs one,
+and ``SYNTH_TIMEOUT`` and ``SYNTH_MEMORY`` raise the limits. The part runs
+of section 6.4 used 3,600 s or 5,400 s and 11 GB. Yosys runs with a 1 GB
+stack, so a virtual-memory limit of a few GB stops the slang front end when
+it starts its threads ("Resource temporarily unavailable"), whatever the
+size of the unit.
+
+A part run with black boxes (``synth_blackboxes_<run>``) stops at the
+netlist, because the flow's database step needs a LEF view of every black
+box. The black-box instances lose their parameters during elaboration
+(``syn/blackbox_params.tcl``), because OpenSTA cannot read a parameter list
+in a netlist, and the timing report counts them apart from the cells.
+
+The quadtree controller, the predictor and the neighbor manager do not go
+through one run on this machine either, so they are also synthesized in
+parts, as listed in the following table. The four quadtree tiles differ
+only in their tile number, so one tile run covers all four.
+
+=============================  ==================  ==================================
+Run                            Module              Contents
+=============================  ==================  ==================================
+``dy_qt_tile``                 ``dy_qt_tile``      one tile, hierarchical
+``dy_quadtree_own``            ``dy_quadtree``     arbiters, scheduler, descriptor
+                                                   registers, tiles as black boxes
+``dy_pred_array``              ``dy_pred_array``   the prediction array
+``dy_pred_own``                ``dy_pred``         context, issue, SATD and
+                                                   shortlist, array as a black box
+``dy_nbr_refs``                ``dy_nbr_refs``     reference slots, substitution,
+                                                   smoothing and candidate lists
+``dy_neighbor_own``            ``dy_neighbor``     the unit with the reference slots
+                                                   (``dy_nbr_slot``) as black boxes
+=============================  ==================  ==================================
 
 2.1 RDO datapath parts
 ----------------------
@@ -163,38 +194,82 @@ on timing.
 6 Results
 =========
 
-6.1 Layout
+6.1 Synthesis
+-------------
+
+The following table gives the runs of the units and parts on this tree,
+10-bit configuration, slow corner, data pins only, before placement. A part
+run times its ports against the port delays of section 1, 30 % of the
+period on each side, which is pessimistic where the port faces a register
+of the neighbouring part. The ports on the worst paths are named in the
+last column, with what drives them in the parent.
+
+==========================  =========  ==========  ========  ======  ===========  ======================================
+Run                         Cells      Area (µm²)  Flops     Macros  WNS (ps)     Worst path
+==========================  =========  ==========  ========  ======  ===========  ======================================
+``dy_regs``                 18,893     2,521       3,200     0       +505.6
+``dy_fetch``                64,889     45,933      9,441     76      +171.5
+``dy_pruner``               119,754    19,561      14,570    9       +532.7
+``dy_neighbor``             395,126    55,684      54,238    16      +15.0        earlier run of the same RTL
+``dy_nbr_refs``             216,210    28,823      31,614    0       +160.6       ``ref_req_i``, from the scheduler's
+                                                                                  ``pass_o`` register
+``dy_neighbor_own``         273,453    36,069      27,070    0       −36.2        ``open_i`` to ``prune_valid_o``,
+                                                                                  port to port, register to register
+                                                                                  +483.3
+``dy_pred_array``           127,151    14,922      5,720     0       +12.6        beat ports, from the ``x_beat_q``,
+                                                                                  ``p_beat_q`` and ``s_beat_q``
+                                                                                  registers, register to register
+                                                                                  +433.6
+``dy_pred_own``             141,362    19,602      21,431    0       +4.2         ``ref_rsp_i``, from the neighbor
+                                                                                  manager's ``ref_q`` register,
+                                                                                  register to register +378.2
+``dy_qt_tile``              168,143    32,466      25,111    42      −44.5        ``thresh_i``, from the descriptor
+                                                                                  registers of ``dy_quadtree``,
+                                                                                  register to register +54.8
+                                                                                  (candidate pick of one PU engine
+                                                                                  to that of another)
+``dy_quadtree_own``         22,197     2,455       1,746     0       +263.0       descriptor port to ``lead_rows_q``
+``dy_sched``                2,199      258         125       0       +134.1       ``open_tile_i`` to ``lock_q``, laid out
+                                                                                  (section 6.2)
+``dy_packer``               23,689     3,779       3,956     7       +507.9
+==========================  =========  ==========  ========  ======  ===========  ======================================
+
+The neighbor manager's RTL is unchanged since its whole-unit run, which is
+kept. Its part runs were timed with ``syn/sta.tcl`` on the netlists of the
+runs, because those runs predate the black-box handling of section 2. The
+RDO datapath's runs are given in section 6.5.
+
+6.2 Layout
 ----------
 
-The following table gives the state of each unit's layout. Cell counts are
-those of ``make synth-<unit>``. The flow's guide is about 18 GB for 60,000
-ASAP7 cells, and two heavy runs share the machine's 24 GB.
+The following table gives the state of each unit's layout. The flow's guide
+is about 18 GB for 60,000 ASAP7 cells, and one layout runs at a time.
 
 =================  =========  =================================================
 Unit               Cells      Layout (``make pnr-<unit>``)
 =================  =========  =================================================
 ``dy_sched``       2,199      routed with no violation, slack met at both
                               corners (see below)
-``dy_regs``        18,893     did not finish: the kernel stopped detailed route
-                              for lack of memory at 8.2 GB, 55 minutes in,
-                              halfway through the first iteration with 1,403
-                              violations. Placement, clock tree and global
-                              route had finished with no setup or hold
-                              violation after repair.
-``dy_packer``      24,007     not run in the time available
-``dy_fetch``       64,420     not run, above the 60,000-cell guide
-``dy_pruner``      118,844    too large for this machine
-``dy_pred``        301,765    too large for this machine
-``dy_neighbor``    374,804    too large for this machine
-``dy_quadtree``    676,355    too large for this machine
-``dy_rdo``         not known  too large, never synthesized whole
-``dy_imd_10b``     about 3    not run; at the guide's rate it would need some
-                   million    900 GB
+``dy_regs``        18,893     did not finish: placement, clock tree and global
+                              route finished, and detailed route ran for 122
+                              minutes at up to 9.0 GB on four threads. It was
+                              stopped for the session's time at 80 % of its
+                              second iteration, with 553 violations left of
+                              3,902 after the first.
+``dy_packer``      23,689     not run: one layout at a time, and the
+                              ``dy_regs`` layout took the time available
+``dy_fetch``       64,889     not run, above the 60,000-cell guide
+``dy_pruner``      119,754    too large for this machine
+``dy_pred``,       about      too large for this machine
+``dy_neighbor``,   300,000
+``dy_quadtree``,   to
+``dy_rdo``         700,000
 =================  =========  =================================================
 
 The following table gives the summary of ``make pnr-dy_sched``, which took
-2,529 s at a peak of 1.8 GB on two cores. The core is 635.9 µm², the cells
-take 327 µm² (51 % utilization), and the router left no violation.
+2,529 s at a peak of 1.8 GB on two cores, on the scheduler's current RTL.
+The core is 635.9 µm², the cells take 327 µm² (51 % utilization), and the
+router left no violation.
 
 =======  ===============  ============  ==============  ============  ===========
 Corner   Setup WNS (ps)   Setup TNS     Hold WNS (ps)   Hold TNS      Power (W)
@@ -203,32 +278,322 @@ WC       +65.4            0.0           +19.1           0.0           5.95e-04
 BC       +687.5           0.0           +44.7           0.0           9.40e-04
 =======  ===============  ============  ==============  ============  ===========
 
-6.2 Netlist reset check
+6.3 Netlist checks
+------------------
+
+The following table gives ``make reset-check-<unit>`` on the netlists of
+``make synth-<unit>`` (``PNR_DIR=build/synth``), every flop and input from X
+in Icarus.
+
+=============  ==============  ======
+Unit           Control bits    Result
+=============  ==============  ======
+``dy_sched``   21              pass
+``dy_regs``    3,100           pass
+``dy_packer``  34              pass
+``dy_fetch``   20              pass
+``dy_pruner``  5               pass
+=============  ==============  ======
+
+``make test-netlist`` builds the top-level testbench of ``dy_imd_10b`` with
+the units of ``NETLIST_UNITS`` replaced by their synthesized netlists
+(``NETLIST_DIR``, ``build/synth`` by default), the ASAP7 cell models and the
+macro models of ``syn/models``, and runs ``smoke 1``. Each netlist is
+renamed and wrapped in a module with the unit's name, parameters and ports
+(``syn/netlist_wrap.py``), and the wrapper stops the simulation if the parent
+passes other parameters than those synthesized. The product RTL is not
+changed. With ``dy_sched``, ``dy_regs`` and ``dy_packer`` as netlists,
+``smoke 1`` passed, 5,499 beats compared with none differing, in 34,945
+cycles, the same count as with RTL. A copy of the ``dy_sched`` netlist with
+one inverter replaced by a buffer failed in 2 s on ``a_pass_stable``, so the
+run exercises the netlist. The other units stayed RTL. The fetch's netlist
+alone fails (section 6.6), the pruner's was not tried, and the four
+largest units have no whole netlist. Verilator needed 2.3 GB for the
+fetch's netlist alone and stopped at 3 GB with all four small units.
+
+6.4 Whole-design timing
 -----------------------
 
-``make reset-check-dy_regs`` and ``make reset-check-dy_sched`` pass on the
-synthesized netlists of their layout runs, with 3,100 and 21 control bits
-known on every cycle after reset. The packer's netlist was checked with the
-same testbench from a hierarchical synthesis outside a layout run
-(``make reset-check-dy_packer PNR_DIR=<folder>``), and its 34 control bits
-pass.
+``make sta-top`` was not run on this tree, because the quadtree, predictor,
+neighbor manager and RDO datapath have part netlists only and the linking
+of part netlists into their units is defined for the RDO datapath alone
+(``make rdo-parts``). The last partial run, on an earlier tree with those
+units left open, gave +21.9 ps inside the predictor and +424.0 ps as the
+worst path across a unit boundary.
 
-6.3 Whole-design timing
------------------------
-
-``make sta-top`` has not run complete, because no netlist of ``dy_rdo``,
-``dy_neighbor`` or ``dy_quadtree`` was available. With those three left open
-(``STA_TOP_OPEN``), the other five units (about 530,000 cells) linked with no
-module defined twice and timed in 597 s at a peak of 1.7 GB. The netlists of
-the fetch, pruner and predictor in that run were synthesized from RTL newer
-than this tree's, with the same ports. The worst slack
-was +21.9 ps inside the predictor, with no negative slack, and the worst path
-across a unit boundary had +424.0 ps (predictor to registers). Scaled by cell
-count, the whole design needs about 10 GB.
-
-6.4 RDO datapath parts
+6.5 RDO datapath parts
 ----------------------
 
-The part runs of section 2.1 and ``make rdo-parts`` have not been run yet, so
-apart from ``dy_rdo_xform_fwd32`` the RDO datapath has no synthesis figures,
-and ``make sta-top`` cannot use the joined netlist.
+The following table gives the part runs of section 2.1 that finished on this
+tree.
+
+==========================  =========  ==========  ========  ======  ===========  ======================================
+Run                         Cells      Area (µm²)  Flops     Macros  WNS (ps)     Worst path
+==========================  =========  ==========  ========  ======  ===========  ======================================
+``dy_rdo_fast``             180,260    22,605      9,021     0       +3.3         stage register to dequantization
+                                                                                  register, hierarchical run
+``dy_rdo_own``              1,158      413         1,127     0       +1,065.5
+``dy_rdo_lane_small_own``   21,567     7,977       3,746     24      +531.8
+``dy_rdo_lane_large_own``   10,423     17,413      1,019     59      +551.2
+``dy_rdo_load_small``       44,369     6,895       8,347     0       −15.3        ``job_i`` to ``ready_o``, port to port
+``dy_rdo_col_small``        148,519    21,588      21,916    0       −132.4       quantizer control register to
+                                                                                  product register
+``dy_rdo_rate_small``       12,758     1,528       603       0       −98.5        ``weights_i`` and ``mode_bits_i``
+``dy_rdo_rate_large``       11,631     1,443       561       0       −83.1        ``lambda_i``, before the re-timing
+==========================  =========  ==========  ========  ======  ===========  ======================================
+
+The column stage and the 3-slot rate run were made before the rate unit
+took the slot's λ a stage ahead of its multiply, which moved the 16-slot
+rate run from −666.7 ps (``lambda_i`` through the select and multiply) to
+the figure above. The flat run of the fast path stopped at its 5,400 s limit
+in ABC, so it is synthesized hierarchically (2,209 s). The small lane's
+output stage, the large lane's load, column and output stages, the
+quantizer and the transforms alone, and the lanes and the datapath whole
+were stopped unfinished for the time available. The own-logic runs were
+timed after their synthesis with the black-box handling of section 2.
+
+6.6 Open items
+--------------
+
+The fetch's netlist in ``make test-netlist`` (``NETLIST_UNITS=dy_fetch``)
+fails ``smoke 1`` on the predictor's assertion ``a_md_answer``. Run beside
+the fetch's RTL on the same inputs, the netlist's ``prune_wr_addr_o`` leads
+by one word within each group of four from cycle 632 (RTL 0, 1, 2, 3,
+netlist 1, 2, 3, 0), while every other output matches. The cause is not
+known. The register that drives the address is reset and fed by a counter
+in the RTL, and the same netlist passes the Icarus reset check. Verilator's
+evaluation of the cell models' sequential primitives is suspected, because
+they are table primitives that Verilator does not model as non-blocking
+flops, but this has not been shown.
+
+7 Area
+======
+
+7.1 Whole design
+----------------
+
+The block is synthesized unit by unit, so its size is the sum of the unit
+and part runs of ``make synth-<run>`` (sections 2 and 6.1), each under the
+10-bit configuration. Area is the Liberty area of every cell, macros
+included, and cells include the macros. The scheduler is counted in
+``dy_quadtree``, which contains it, and the top's own reset synchronizer and
+port gating are left out.
+
+The following table gives the runs that are summed. The quadtree controller
+is four times the run of one tile plus the run of its own logic, which
+holds the scheduler. The predictor is the sum of its two part runs. The
+whole-unit run of the quadtree on this tree stopped after 65 minutes in ABC
+on the third tile's store (section 6.1), and that of an earlier tree gave
+676,355 cells, 127,779 µm², 92,230 flops and 168 macros.
+
+=================  ===========  ============  ==========  ========  ===============================
+Unit               Cells        Area (µm²)    Flops       Macros    Measured by
+=================  ===========  ============  ==========  ========  ===============================
+``dy_regs``           18,893         2,521        3,200         0   ``make synth-dy_regs``
+``dy_fetch``          64,889        45,933        9,441        76   ``make synth-dy_fetch``
+``dy_pruner``        119,754        19,561       14,570         9   ``make synth-dy_pruner``
+``dy_neighbor``      395,126        55,684       54,238        16   ``make synth-dy_neighbor``
+``dy_pred``          268,513        34,524       27,151         0   ``make synth-dy_pred_array``,
+                                                                    ``make synth-dy_pred_own``
+``dy_quadtree``      694,769       132,319      102,190       168   ``make synth-dy_qt_tile``,
+                                                                    ``make synth-dy_quadtree_own``
+``dy_rdo``           none                                           not run on this tree
+``dy_packer``         23,689         3,779        3,956         7   ``make synth-dy_packer``
+Sum                1,585,633       294,321      214,746       276
+=================  ===========  ============  ==========  ========  ===============================
+
+The RDO datapath has no synthesis figure whole, and its part runs do not
+cover it, so the sum leaves it out and is a lower bound of the whole design. By flop bits
+at elaboration it is the largest unit (section 7.2).
+
+7.2 Largest units by submodule
+------------------------------
+
+The three largest units are the RDO datapath, the quadtree controller and
+the neighbor manager. Where no hierarchical flow synthesis exists, their
+submodules were sized by the generic Yosys synthesis of
+``make size-<module>``, which counts generic cells (not ASAP7 cells) and
+flops with the RAM macros as black boxes, and takes each module with its
+default parameters, which are those of the instances listed.
+
+The following table gives the quadtree controller, from the hierarchical
+flow synthesis of one tile (``make synth-dy_qt_tile``, ASAP7 cells) and of
+the scheduler (``make synth-dy_sched``). The tile run of this table was made
+before the re-timing of the quadtree in this release (164,670 cells against
+168,143 now, section 6.1), and its split by submodule was not repeated. The four tiles differ only in their
+tile number. Each submodule includes its RAM wrappers and submodules.
+
+=================================  ==========  ===========  ============  ========  ========
+Module                             Instances   Cells        Area (µm²)    Flops     Macros
+=================================  ==========  ===========  ============  ========  ========
+``dy_qt_tile``                     4             164,670        31,515     23,024        42
+``dy_qt_store``                    1 per tile    119,622        25,988     18,793        42
+64 × 40 banks in flops             4 per tile     53,632         7,561     10,400         0
+``dy_qt_walk``, four ``dy_qt_pu``  1 per tile     17,560         2,133      1,410         0
+``dy_qt_region``                   1 per tile     15,437         2,074      2,501         0
+``dy_qt_chroma``                   1 per tile      2,390           252        142         0
+``dy_qt_link``                     1 per tile      1,532           138         12         0
+Tile's own logic                   1 per tile      8,129           931        166         0
+``dy_sched``                       1               2,199           258        125         0
+=================================  ==========  ===========  ============  ========  ========
+
+The store of reconstructions, coefficients and edges is 82 % of each tile's
+area. Its four held reconstruction banks of 64 × 40 bits are built from
+flops by ``dy_ram_1r1w``, because 2,560 bits is below the wrapper's
+4,096-bit limit, and each takes 1,890 µm², against 229 µm² for one
+``fakeregfile_64x64``. The generic run of the whole unit
+(``make size-dy_quadtree``) counts 361,638 generic cells and 91,943 flops.
+Four generic tile runs (``make size-dy_qt_tile``, 22,944 flops each) and the
+scheduler (125) leave 42 flops for the four arbiters and the unit's own
+logic.
+
+The following table gives the neighbor manager, from generic runs.
+
+=============================  ==========  ===========  ========  ========
+Module                         Instances   Cells        Flops     Macros
+=============================  ==========  ===========  ========  ========
+``dy_nbr_refs``                1             125,196     31,614         0
+``dy_nbr_tile``                4              12,132      5,342         0
+``dy_nbr_gather``              1              21,152          0         0
+``dy_nbr_line``                1               1,884        226        16
+=============================  ==========  ===========  ========  ========
+
+``dy_nbr_refs`` holds the 36 reference slots (24,040 bits, section 7.3) and
+the substitution, smoothing and candidate logic. The four tiles hold 21,368
+flops. ``make size-dy_neighbor`` stopped at its 600 s limit (peak 1.55 GB)
+on a loaded machine, so the unit's own logic has no generic figure. The
+flow run of the unit counts 54,238 flops, 1,030 more than the submodules.
+
+The RDO datapath has no flow synthesis whole, and its part runs
+(section 6.5) do not cover every part, so its submodules
+are given by generic size and by flop bits at elaboration
+(the Yosys elaboration of section 7.3). ``make size-<module>`` takes a
+module's default parameters, which are those of the small lane for
+``dy_rdo_lane`` and of the large lane's forward transforms for
+``dy_rdo_xform``. The large lane whole has no generic figure.
+
+The following table gives the RDO datapath.
+
+===================================  ==========  ===========  ========  ========  ==============
+Module                               Instances   Cells        Flops     Macros    Flop bits at
+                                                                                  elaboration
+===================================  ==========  ===========  ========  ========  ==============
+``dy_rdo_lane``, small lane          1             497,364     54,092        24          61,095
+``dy_rdo_fast``, in the small lane   1             177,370      8,967         0           9,855
+``dy_rdo_lane``, large lane          1                                                  211,256
+``dy_rdo_xform``, 32-point forward,  2             297,688     43,474         0
+in the large lane
+``dy_rdo`` own logic and arbiter     1                                                    1,137
+===================================  ==========  ===========  ========  ========  ==============
+
+The large lane holds 211,256 flop bits at elaboration, of which its column
+stage (two 32-point transforms, quantization and rate) holds 103,050, its
+load stage 53,068 and its output stage 54,109. The whole datapath holds
+273,488 flop bits at elaboration, more than twice the quadtree controller
+(102,145), so it is the largest unit.
+
+7.3 Flop arrays
+---------------
+
+The RAM wrappers ``dy_ram_sp`` and ``dy_ram_1r1w`` map an array of more than
+4,096 bits to the ASAP7 macros and build a smaller one from flops. The
+macros are single port (``fakeram7_256x256``, ``fakeram7_64x256``,
+``fakeram_256x128``, ``fakeram_256x64``, ``fakeram7_128x64``,
+``fakeram7_256x32`` and ``fakeram7_2048x39``) or one read and one write port
+with a bit mask (``fakeregfile_128x64``, ``_64x64`` and
+``_32x46``). Every macro has a registered read and holds at least 32 words.
+
+The following table lists every array of more than 1,024 bits that the RTL
+of the 10-bit variant holds in flops outside the wrappers. Bits are those
+left after unused bits are removed, per instance, and reads and writes are
+the most that the RTL issues in one cycle. A read or write of a whole array
+in one cycle is marked as whole.
+
+=========  ===============================  ==============  ==========================  =============================================
+Unit       Array                            Bits            Reads / writes per cycle    Reason it is not a wrapper RAM
+=========  ===============================  ==============  ==========================  =============================================
+fetch      ``dy_fetch_r`` ``row_q``,        2 × 8 × 80      1 beat / 1 beat per row,    A 1R1W wrapper would serve each row. At
+           four rows                        = 1,280, ×4     four rows read together     1,280 bits it would also be built from flops.
+pruner     ``dy_prune_hist`` ``acc8_q``     2 × 4 × 32      2 (all 32 bins of one       The bin update reads and writes one block in
+                                            × 19 = 4,864    block, 4 bins of another)   the same cycle while the scan reads another,
+                                                            / 1 (32 bins)               so it needs 2R1W with a same-cycle read.
+pruner     ``dy_prune_grad`` ``band_q``     3 × 4 × 32      3 rows of 10 samples, each  Each output reads three rows across three
+                                            × 10 = 3,840    across 3 words / 1 word     adjacent words, nine word reads per cycle.
+pruner     ``dy_prune_hist`` ``acc16_q``    2 × 32 × 21     2 (4 bins each) / 1         Update and scan read in one cycle, so 2R1W.
+                                            = 1,344         (4 bins)                    Below 4,096 bits.
+predictor  ``u_ctx_fifo`` ``mem_q``         3 × 1,440       1 / 1, head read in the     A 1R1W wrapper would serve the ports with a
+           (pass contexts)                  = 4,320         cycle of the pop            head register, but 3 words of 1,440 bits take
+                                                                                        at least 23 register-file macros.
+predictor  ``dy_pred`` ``orig_buf_q``       12 × 320        1 / 1, bypass when empty    A 1R1W wrapper would serve it with a head
+                                            = 3,840                                     register. Below 4,096 bits.
+predictor  ``dy_pred_short`` ``acc_q``      4 × 4 × 6 × 32  2 (one sum for the add,     The add reads and writes one sum in a cycle
+                                            = 3,072         six sums at retire) / 1     while retire reads six, and every sum is reset.
+predictor  ``u_out_fifo`` ``mem_q``         6 × 337         1 / 1                       A 1R1W wrapper would serve it. Below 4,096
+                                            = 2,022                                     bits.
+predictor  ``dy_satd`` ``coef_q``           64 × 17         whole / whole               Pipeline register of the Hadamard stage.
+                                            = 1,088
+neighbor   ``dy_nbr_refs`` ``ref_q``        2 × 1,290       whole / whole               Response register of the reference port
+                                            + 57 = 2,637                                (raw line, filtered line, candidates).
+neighbor   ``reference_left_q``,            1,200 each      whole / whole               Pipeline register of the substitution stage,
+           ``reference_top_q``                                                          read by every slot write and filter.
+neighbor   ``slot_offer_q``                 4 × 4 × 18 × 6  1 / up to 4 (all levels of  One capture writes the offers of up to four
+                                            = 1,728         one tile)                   levels at once. Below 4,096 bits.
+quadtree   ``dy_qt_region`` block records   2 × 16 × 76     whole buffer / up to 16     A CU writes the records of all its 8×8 blocks
+           (``blk_q``), per tile            = 2,432, ×4     records                     in one cycle, and the output reads a whole
+                                                                                        buffer.
+quadtree   ``dy_qt_store`` edge sets        2,400 + 2,400   1 set, whole / 2 sets (one  Both RDO lanes write in one cycle, two
+           (``bottom_q``, ``right_q``),     per tile, ×4    per lane), sample enables   writes against one write port.
+           per tile
+packer     ``dy_pack_syn`` ``blks_q``       16 × 76         1 record and the origin     A copy of one region's records from the block
+                                            = 1,216         bits of all 16 / 4 records  RAM, scanned in parallel for the CU origins.
+registers  ``lambda_q``,                    52 × 28         5 (one per tile controller  Each tile reads its own entry at CTU start.
+           ``lambda_satd_q``                = 1,456,        and APB) / 1 (APB)          A 1R1W wrapper would serve it if those reads
+                                            52 × 20                                     were taken in turn. Below 4,096 bits.
+                                            = 1,040
+RDO        ``dy_rdo_xform`` ``hold_q``,     4 × 32 × 29     1 block of 16 / whole       A strip is written in one cycle and read one
+           large lane, 4 instances          = 3,712, ×4     strip                       4×4 block at a time.
+RDO        ``dy_rdo_xform`` ``early_q``,    2 × 32 × 29     whole / whole               Pipeline register ahead of ``hold_q``.
+           large lane, 4 instances          = 1,856, ×4
+RDO        ``dy_rdo_gather`` ``gather_q``,  4 × 32 × 16     whole strip / 1 block of    Transposing gather, one 4×4 block in and a
+           large lane, 3 instances          = 2,048, ×3     16                          whole strip out.
+RDO        ``dy_rdo_load`` ``gather_*_q``,  4 × 32 × 10     whole strip / 1 word or     Gathers as above. The held copy is written
+           ``held_*_q``, large lane         = 1,280, ×4     block, held written whole   whole and read 16 samples a cycle.
+RDO        ``delay_data_q`` of              8 × 288         every stage shifts          A 1R1W ring of 8 words would serve it. Below
+           ``dy_rdo_out``, large lane       = 2,304                                     4,096 bits.
+RDO        ``dy_rdo_fast`` ``stage_q``      11 × 162        fields read at all 11       Job fields of each pipeline stage of the 4×4
+                                            = 1,782         stages / all shift          fast path.
+RDO        ``dy_rdo_fast`` ``pred_q``,      9 × 160, 8 ×    stages 2, 3 and 10, 3 and   Delay lines of the 4×4 fast path. A 1R1W ring
+           ``orig_q``, ``resid_q``          160, 7 × 176    10, and 10 / all shift      would serve the part past the first reads.
+                                                                                        Each is below 4,096 bits.
+RDO        ``dy_rdo_out`` ``entry_job_q``,  16 × 96         5 (stages read their own    Five stages index it in one cycle.
+           small lane                       = 1,536         entry) / 1
+RDO        ``dy_rdo_col`` ``job_q``,        16 × 96         2, and mode bits and λ of   The rate units read every slot at once.
+           small lane                       = 1,536         all slots / 1
+RDO        ``dy_rdo_lane`` ``job2_q``,      16 × 96         1 / 1                       A 1R1W wrapper would serve each. Below 4,096
+           ``rate_q``, ``dy_rdo_out``       = 1,536,                                    bits.
+           ``entry_rate_q``, small lane     16 × 73
+                                            = 1,168
+fetch      ``u_burst_fifo`` ``mem_q``       16 × 68         1 / 1                       A 1R1W wrapper would serve it. Below 4,096
+                                            = 1,088                                     bits.
+=========  ===============================  ==============  ==========================  =============================================
+
+The 36 reference slots of ``dy_nbr_refs`` are separate registers
+(``dy_nbr_slot``, up to 1,290 bits each) that are read as one array by tile
+and slot, 24,040 bits in all. One capture writes up to four raw and three
+filtered lines of one tile in a cycle, more than the one write port of a
+wrapper RAM, and a request reads one raw and one filtered line (2,580
+bits). The region header of
+``dy_qt_region`` (``header_q``, 1,248 bits) is not listed, because its block
+records are constant zero and only 32 bits remain after synthesis.
+
+The wrappers build two kinds of array from flops because they are at or
+below 4,096 bits: the held reconstruction banks of ``dy_qt_store`` (16 of
+64 × 40 and 16 of 20 × 40 bits, 53,760 bits in all, section 7.2) and the
+candidate RAMs of the pruner (128 × 14 and 32 × 14 bits).
+
+The arrays were found by elaborating ``dy_imd_10b`` in Yosys (``read_slang``
+as in ``syn/elab.tcl``, ``proc``, ``memory_collect``, ``opt_mem``,
+``splitcells`` and ``opt_clean``, with the macro models as black boxes), from
+the ``$mem_v2`` cells and the flops grouped by signal, and were checked
+against the RTL declarations. The reads and writes per cycle come from the
+RTL, because Yosys counts a port per sample or field that is read.
