@@ -531,33 +531,28 @@ Upper clip of the λ index in               1       the CTU QP is already clippe
 -----------
 
 The following table gives the line and branch figures measured by the merge
-and report steps of ``make coverage`` on this tree, over the default list and
-the unit tests of both variants. The three ``cov_`` tests ran in the 8-bit
-variant only, because the 10-bit testbench was not rebuilt with them before
-the run. The 10-bit variant ran the other 33 tests of the list on the same
-RTL.
+and report steps of ``make coverage`` in ``.ci/run`` on this tree, over the
+default list and the unit tests of both variants.
 
-============  =================  =================  ========
-Unit          Line points        Branch points      Excluded
-============  =================  =================  ========
-common              6/6 100.0 %      22/22 100.0 %         0
-fetch           112/112 100.0 %    114/114 100.0 %        15
-neighbor        103/103 100.0 %    135/135 100.0 %         1
-packer            94/94 100.0 %    113/114  99.1 %         4
-pred            117/117 100.0 %    166/166 100.0 %        33
-pruner          106/106 100.0 %    146/146 100.0 %        10
-quadtree        211/212  99.5 %    302/303  99.7 %        33
-rdo             178/178 100.0 %    207/207 100.0 %        74
-regs              89/89 100.0 %      49/49 100.0 %         6
-sched             23/23 100.0 %      27/27 100.0 %         1
-top                 1/1 100.0 %        0/0 100.0 %         0
-total         1040/1041  99.9 %  1281/1283  99.8 %       177
-============  =================  =================  ========
+================  ===================  ===================  ========
+Unit              Line points          Branch points        Excluded
+================  ===================  ===================  ========
+common                   6/6 100.00 %       22/22 100.00 %         0
+fetch                121/121 100.00 %     120/120 100.00 %         9
+neighbor             110/110 100.00 %     160/160 100.00 %         5
+packer                 87/87 100.00 %     112/112 100.00 %         4
+pred                 173/173 100.00 %     207/208  99.52 %        11
+pruner               114/114 100.00 %     148/148 100.00 %         0
+quadtree             275/275 100.00 %     332/335  99.10 %        15
+rdo                  218/222  98.20 %     216/222  97.30 %        81
+regs                   93/93 100.00 %       49/49 100.00 %         2
+sched                  42/42 100.00 %       32/32 100.00 %         0
+top                      1/1 100.00 %         0/0 100.00 %         0
+total              1240/1244  99.68 %   1398/1408  99.29 %       127
+================  ===================  ===================  ========
 
-Of the 255 covergroup bins that are not excluded, 223 are hit. The 32 empty
-bins are angular modes of 16×16 PUs (8 bins) and of 32×32 PUs (24 bins) in
-``cg_luma.size_mode``, a shortfall listed in ``dv/tb/coverage_issues.list``.
-The three line and branch points left uncovered are named in section 9.
+Every one of the 261 covergroup bins is hit over the default list of both
+variants. The points left uncovered are named in section 9.
 
 6.4 Cost and Tool Limits
 ------------------------
@@ -749,17 +744,13 @@ the run. An entry leaves the list when its test passes.
 
 The following checks are not in place yet:
 
-* Three line and branch points of the RTL are reached by no test of the
-  default list: the early-termination escalation of a node that is being
-  resolved (``res_escalate`` in ``dy_qt_walk``), a node commit accepted
-  before the copy of the same node (``commit_sent_q`` in ``dy_qt_walk``), and
-  the syntax packer held in its CTU-header state (``emit`` low in ``StCtu``
-  of ``dy_pack_syn``). ``make coverage`` lists them in
-  ``build/coverage/uncovered.txt``.
-* The covergroups of section 2 miss the angular modes of 16×16 and 32×32
-  PUs in most size-by-mode bins (section 6.3), which
-  ``dv/tb/coverage_issues.list`` lists. ``cov_angles`` was written for them
-  and reaches one.
+* Four line and ten branch points of the RTL are reached by no test of the
+  default list: the retire of an RMD shortlist in the cycle in which a 4×4
+  shortlist is done (``dy_pred_short``), the ``else`` arms of two
+  ``open_done_i`` tests (``dy_qt_chroma`` and ``dy_qt_walk``), a commit branch
+  of ``dy_qt_walk``, and four lines and six branches of three constant
+  functions of ``dy_rdo_xform``, which run at elaboration only.
+  ``make coverage`` lists them in ``build/coverage/uncovered.txt``.
 * A child in flight when its parent resolves (DR-07), and chroma of one
   region overlapping luma of the next, are not visible at the ports.
   ``dr07_fire`` and ``chroma_overlap`` make them likely and check the output.
