@@ -253,7 +253,7 @@ Unit               Cells      Layout (``make pnr-<unit>``)
 ``dy_regs``        18,893     did not finish: placement, clock tree and global
                               route finished, and detailed route ran for 122
                               minutes at up to 9.0 GB on four threads. It was
-                              stopped for the session's time at 80 % of its
+                              stopped for lack of time at 80 % of its
                               second iteration, with 553 violations left of
                               3,902 after the first.
 ``dy_packer``      23,689     not run: one layout at a time, and the
