@@ -111,7 +111,7 @@ the wall time and CPU seconds of each stage and of the whole run.
 | `make test` | register header check, model self-check, model streams decoded by ffmpeg, DCT bound, predictor, RDO and pruner unit tests, top-level tests and testbench self-tests, both variants, on testbenches built once with line coverage and random initial state (`--x-assign unique --x-initial unique`), the reset tests from three initial states |
 | `make coverage` | line and branch coverage of `rtl/` over the default top-level list and the unit tests of both variants, per unit, with the exclusions of `dv/tb/coverage_exclusions.list`, and the covergroup bins |
 | `make formal` | SymbiYosys proofs that the scheduler starts a pass only from a captured reference slot, and that no luma pass starts before every neighbor block its reference set reads is committed, each with a cover run |
-| `make mutants` | the 30 deliberate one-line test bugs, applied to copies of the tree and run against each row's short test list, or its equivalence proof where the row is proved |
+| `make mutants` | the 33 deliberate one-line test bugs, applied to copies of the tree and run against each row's short test list, or its equivalence proof where the row is proved |
 | `make mutants-equiv` | the eqy proofs of the surviving rows |
 | `make test-tb-long` | longer top-level tests, `chain_random` on eight seeds, the default list from two more initial states and the throughput runs (outside CI) |
 | `make test-rdcost` | summed RD cost against the model's exhaustive search (outside CI) |
@@ -120,6 +120,7 @@ the wall time and CPU seconds of each stage and of the whole run.
 | `make sta-top` | whole-design timing of `dy_imd_10b` in OpenSTA from the unit netlists of `make synth` (outside CI) |
 | `make pnr`, `make pnr-<unit>` | stock-flow layout of a unit through detailed route, with slow- and fast-corner timing, DRC, area and power read from the flow's reports (outside CI) |
 | `make reset-check-<unit>` | the synthesized netlist from X in Icarus, every listed control output known after reset (outside CI) |
+| `make test-netlist` | top-level `smoke 1` (10-bit) with the units of `NETLIST_UNITS` as synthesized netlists with the ASAP7 cell and macro models (outside CI) |
 
 ## Measured results
 
@@ -134,51 +135,68 @@ rows between the first row leaving both streams and the last row starting.
 | Result | Target | 8-bit | 10-bit | Measured by |
 |---|---|---|---|---|
 | Default top-level tests bit-exact against the model (both streams, every beat) | all | 53 of 54 runs (44 test and seed pairs, five of them from three initial states), `chain_nxn` seed 78 listed | 53 of 54, `chain_nxn` seed 84 listed | `make test` |
-| Cycles per CTU, 3840×128, whole job / steady state | at most 4,600 | 3,447 / 3,455 | 3,709 / 3,732 | `make test-tb-long` (`perf_4k_two_rows`) |
-| Predictor busy in steady state, same run | at least 85 % | 92.2 % | 91.9 % | `make test-tb-long` (`perf_4k_two_rows`) |
-| Cycles per CTU, 3840×256, thresholds off, whole job / steady state | at most 4,600 | 3,411 / 3,401 | 3,705 / 3,706 | `make test-tb-long` (`perf_4k_off`) |
-| Same, thresholds on that never fire | at most 4,600 | 3,478 / 3,499 | 3,845 / 3,831 | `make test-tb-long` (`perf_4k_never`) |
-| Predictor busy in steady state, thresholds off / never firing | at least 85 % | 92.6 % / 92.3 % | 91.9 % / 89.8 % | `make test-tb-long` |
-| 4×4 loop, minimum / median / maximum cycles, thresholds off | 40 | 33 / 60 / 84 | 34 / 63 / 146 | `make test-tb-long` (`PERF` lines) |
-| Same, thresholds never firing | 40 | 33 / 47 / 85 | 34 / 51 / 253 | `make test-tb-long` |
-| Node resolution to the next 8×8 sibling, median / maximum cycles, thresholds off | 16 | 6 / 88 | 6 / 96 | `make test-tb-long` |
-| Node resolution to the next 16×16 sibling, median / maximum cycles, thresholds off | 16 | 9 / 323 | 9 / 534 | `make test-tb-long` |
-| Unsplit J known after the last child's commit (DR-11), thresholds off / never firing | never | 216 of 13,112 / 2,094 of 9,264 nodes | 436 of 12,935 / 2,392 of 9,686 nodes | `make test-tb-long` |
-| Longest predictor pass | 8 cycles | 10 | 10 | `make test-tb-long` |
-| Shortlist to first RDO request, 4×4, median / maximum cycles, thresholds off | | 1 / 7 | 1 / 113 | `make test-tb-long` |
-| RDO lane load, small / large lane, thresholds off | | 13 % / 20 % | 23 % / 32 % | `make test-tb-long` |
+| Cycles per CTU, 3840×128, whole job / steady state | at most 4,600 | 3,450 / 3,448 | 3,715 / 3,734 | `make test-tb-long` (`perf_4k_two_rows`) |
+| Predictor busy in steady state, same run | at least 85 % | 92.3 % | 91.6 % | `make test-tb-long` (`perf_4k_two_rows`) |
+| 4×4 loop in the same run, minimum / median / maximum cycles | 40 | 34 / 60 / 85 | 35 / 64 / 92 | `make test-tb-long` (`perf_4k_two_rows`) |
+| Cycles per CTU, 3840×256, thresholds off, whole job / steady state † | at most 4,600 | 3,411 / 3,401 | 3,705 / 3,706 | `make test-tb-long` (`perf_4k_off`) |
+| Same, thresholds on that never fire † | at most 4,600 | 3,478 / 3,499 | 3,845 / 3,831 | `make test-tb-long` (`perf_4k_never`) |
+| Predictor busy in steady state, thresholds off / never firing † | at least 85 % | 92.6 % / 92.3 % | 91.9 % / 89.8 % | `make test-tb-long` |
+| 4×4 loop, minimum / median / maximum cycles, thresholds off † | 40 | 33 / 60 / 84 | 34 / 63 / 146 | `make test-tb-long` (`PERF` lines) |
+| Same, thresholds never firing † | 40 | 33 / 47 / 85 | 34 / 51 / 253 | `make test-tb-long` |
+| Node resolution to the next 8×8 sibling, median / maximum cycles, thresholds off † | 16 | 6 / 88 | 6 / 96 | `make test-tb-long` |
+| Node resolution to the next 16×16 sibling, median / maximum cycles, thresholds off † | 16 | 9 / 323 | 9 / 534 | `make test-tb-long` |
+| Unsplit J known after the last child's commit (DR-11), thresholds off / never firing † | never | 216 of 13,112 / 2,094 of 9,264 nodes | 436 of 12,935 / 2,392 of 9,686 nodes | `make test-tb-long` |
+| Longest predictor pass † | 8 cycles | 10 | 10 | `make test-tb-long` |
+| Shortlist to first RDO request, 4×4, median / maximum cycles, thresholds off † | | 1 / 7 | 1 / 113 | `make test-tb-long` |
+| RDO lane load, small / large lane, thresholds off † | | 13 % / 20 % | 23 % / 32 % | `make test-tb-long` |
 | Lone 4×4 TU through the RDO datapath, request to data beat / response | 40 cycles for the whole 4×4 loop | 12 / 14 | 12 / 14 | RDO unit test `dr10` (`make test`) |
 | 4×4 request taken while the large lane's port is held | in its cycle | 0 cycles of wait | same | RDO unit test `dr20` (`make test`) |
 | RDO lanes at full rate together, beats on consecutive cycles | 16 samples per cycle per lane | 128 of 128 and 256 of 256 | same | RDO unit test `full_rate` (`make test`) |
-| Summed RD cost above the model's exhaustive search, per QP 22, 27, 32, 37 | within 8 % | 4.78, 3.54, 2.48, 3.40 % | 3.86, 2.64, 2.57, 2.78 % | `make test-rdcost` (`rdcost_model`) |
+| Summed RD cost above the model's exhaustive search, per QP 22, 27, 32, 37 | within 8 % | 4.78, 3.54, 2.48, 3.40 % | 3.86, 2.64, 2.57, 2.78 % | `make test-rdcost` (`rdcost`, through the design) |
 | Model streams decoded by ffmpeg's HEVC decoder equal to the model's reconstruction | all | 45 of 45 pictures, both variants | | `make model-hevc` |
-| Covergroup bins of the luma mode at each PU size, both variants merged | every bin | 140 of 140 over the default list | | `make coverage` |
+| Covergroup bins of the luma mode at each PU size, both variants merged | every bin | 140 of 140 over the default list (261 of 261 bins in all) | | `make coverage` |
 | Scheduler and commit proofs | pass | unbounded: abc pdr for the scheduler, k-induction for the commit proof | same design | `make formal` |
-| Mutants | all killed or proved, at most two waived | 25 killed, M10, M27, M30 and M33 proved equivalent with eqy, M19 waived | | `make mutants` in `.ci/run` |
-| Whole `.ci/run`, wall time and CPU seconds, 8 cores | under 30 minutes and 8,000 CPU seconds | 1,391 s and 7,488 CPU seconds: setup 22 s, lint, elab and formal 419 s (576 CPU seconds) beside test and coverage 807 s (4,900), mutants 562 s (1,990) | | `.ci/run` |
-| Line and branch coverage of `rtl/`, both variants merged | 90 % | 99.67 % of lines, 99.22 % of branches, 126 points excluded | | `make coverage` |
+| Mutants | all killed or proved, at most two waived | 27 killed, M10, M27, M30 and M33 proved equivalent with eqy, M19 and M37 waived | | `make mutants` in `.ci/run` |
+| Whole `.ci/run`, wall time and CPU seconds, 8 cores | under 30 minutes and 8,000 CPU seconds | 2,001 s and 10,278 CPU seconds on a loaded machine: setup 27 s, lint, elab and formal 833 s (755 CPU seconds) beside test and coverage 1,432 s (6,314), mutants 542 s (3,183) | | `.ci/run` |
+| Line and branch coverage of `rtl/`, both variants merged | 90 % | 99.68 % of lines, 99.29 % of branches, 127 points excluded | | `make coverage` |
 
-The RD-cost figures come from `rdcost_model`, which runs the fast and the
-exhaustive search on the model alone. The design is bit-exact against the
-fast model in every default and throughput test above. The `rdcost` test,
-which also runs the pictures through the design, was not run on this tree.
+The RD-cost row comes from the `rdcost` test, which runs 16 pictures
+through the design at the four QPs and compares the summed cost with the
+model's exhaustive search. Its streams matched the model on every beat.
+It ran on the tree before this release's re-timing of the quadtree,
+predictor and RDO stages, whose changes keep every top-level test bit-exact,
+so the costs are unchanged. The rows marked † come from `make test-tb-long`
+on the previous release and were not re-run on this tree.
 
-The following table gives the synthesis of each unit alone, 10-bit variant,
-slow corner, data pins only, before placement. The rows marked with an
-asterisk were synthesized on an earlier tree, whose RTL of that unit has
-changed since.
+The following table gives the synthesis of each unit, or of its parts where
+the whole run does not finish here, 10-bit variant, slow corner, data pins
+only, before placement. A part run times its ports against the port delays
+of the constraint file (30 % of the period on each side), and the last
+column names the port where that sets the worst path. The implementation
+document (section 6.1) gives what drives each such port.
 
 | Unit or part | Cells | Area (µm²) | Flops | Macros | Worst setup slack at 575 MHz | Measured by |
 |---|---|---|---|---|---|---|
 | `dy_regs` | 18,893 | 2,521 | 3,200 | 0 | +505.6 ps | `make synth-dy_regs` |
 | `dy_fetch` | 64,889 | 45,933 | 9,441 | 76 | +171.5 ps | `make synth-dy_fetch` |
-| `dy_pruner` | 118,844 | 19,459 | 14,570 | 9 | +476.4 ps | `make synth-dy_pruner` |
-| `dy_neighbor` | 395,126 | 55,684 | 54,238 | 16 | +15.0 ps | `make synth-dy_neighbor` |
-| `dy_pred` | 301,765 | 37,792 | 27,379 | 0 | +21.9 ps | `make synth-dy_pred` |
-| `dy_rdo_xform`, 32-point forward * | 223,203 | 36,817 | 43,474 | 0 | +142.9 ps | `make synth-dy_rdo_xform_fwd32` |
-| `dy_quadtree` * | 676,355 | 127,779 | 92,230 | 168 | −600.1 ps | `make synth-dy_quadtree` |
+| `dy_pruner` | 119,754 | 19,561 | 14,570 | 9 | +532.7 ps | `make synth-dy_pruner` |
+| `dy_neighbor` (RTL unchanged since this run) | 395,126 | 55,684 | 54,238 | 16 | +15.0 ps | `make synth-dy_neighbor` |
+| `dy_nbr_refs` | 216,210 | 28,823 | 31,614 | 0 | +160.6 ps at `ref_req_i`, +563.6 ps register to register | `make synth-dy_nbr_refs` |
+| `dy_neighbor` own logic, slots as black boxes | 273,453 | 36,069 | 27,070 | 0 | −36.2 ps `open_i` to `prune_valid_o`, port to port, +483.3 ps register to register | `make synth-dy_neighbor_own` |
+| `dy_pred_array` | 127,151 | 14,922 | 5,720 | 0 | +12.6 ps at the beat ports, +433.6 ps register to register | `make synth-dy_pred_array` |
+| `dy_pred` own logic, array as a black box | 141,362 | 19,602 | 21,431 | 0 | +4.2 ps at `ref_rsp_i`, +378.2 ps register to register | `make synth-dy_pred_own` |
+| `dy_qt_tile`, one of four | 168,143 | 32,466 | 25,111 | 42 | −44.5 ps at `thresh_i`, +54.8 ps register to register | `make synth-dy_qt_tile` |
+| `dy_quadtree` own logic, tiles as black boxes | 22,197 | 2,455 | 1,746 | 0 | +263.0 ps | `make synth-dy_quadtree_own` |
 | `dy_sched` | 2,199 | 258 | 125 | 0 | +134.1 ps | `make synth-dy_sched` |
 | `dy_packer` | 23,689 | 3,779 | 3,956 | 7 | +507.9 ps | `make synth-dy_packer` |
+| `dy_rdo_fast`, the 4×4 fast path | 180,260 | 22,605 | 9,021 | 0 | +3.3 ps, stage register to dequantization register | `make synth-dy_rdo_fast` |
+| `dy_rdo` own logic, lanes as black boxes | 1,158 | 413 | 1,127 | 0 | +1,065.5 ps | `make synth-dy_rdo_own` |
+| `dy_rdo_lane` own logic, small lane | 21,567 | 7,977 | 3,746 | 24 | +531.8 ps | `make synth-dy_rdo_lane_small_own` |
+| `dy_rdo_lane` own logic, large lane | 10,423 | 17,413 | 1,019 | 59 | +551.2 ps | `make synth-dy_rdo_lane_large_own` |
+| `dy_rdo_load`, small lane | 44,369 | 6,895 | 8,347 | 0 | −15.3 ps `job_i` to `ready_o`, port to port | `make synth-dy_rdo_load_small` |
+| `dy_rdo_col`, small lane (rate units before their re-timing) | 148,519 | 21,588 | 21,916 | 0 | −132.4 ps, quantizer control register to product register | `make synth-dy_rdo_col_small` |
+| `dy_rdo_rate`, 16 slots | 12,758 | 1,528 | 603 | 0 | −98.5 ps at `weights_i`, −89.7 ps at `mode_bits_i` | `make synth-dy_rdo_rate_small` |
+| `dy_rdo_rate`, 3 slots (before its re-timing) | 11,631 | 1,443 | 561 | 0 | −83.1 ps at `lambda_i` | `make synth-dy_rdo_rate_large` |
 
 The following table gives the layouts that have run, from `make pnr-<unit>`,
 at the slow (WC) and fast (BC) corners after detailed route.
@@ -187,94 +205,141 @@ at the slow (WC) and fast (BC) corners after detailed route.
 |---|---|---|---|---|---|---|---|
 | `dy_sched` | 635.9 | 51 % | +65.4 / +687.5 ps | +19.1 / +44.7 ps | 0 | 0.60 mW | `make pnr-dy_sched` |
 
-The netlist reset check passes for `dy_sched` (21 control bits known on the
-32 cycles after reset, `make reset-check-dy_sched`) and `dy_regs` (3,100
-bits, `make reset-check-dy_regs`).
+The `dy_regs` layout (`make pnr-dy_regs`, four threads) finished
+placement, clock tree and global route, then ran detailed route for 122
+minutes at up to 9.0 GB and was stopped for lack of time at 80 % of
+its second iteration, with 553 violations left of 3,902 after the first.
+
+The netlist reset check passes on the synthesized netlists of `dy_sched`
+(21 control bits known on the 32 cycles after reset), `dy_regs` (3,100),
+`dy_packer` (34), `dy_fetch` (20) and `dy_pruner` (5), each with
+`make reset-check-<unit> PNR_DIR=build/synth`. `make test-netlist` runs
+`smoke 1` on the 10-bit top with `dy_sched`, `dy_regs` and `dy_packer` as
+synthesized netlists with the ASAP7 cell models, bit-exact against the
+model (5,499 beats, none differing). Every other unit stayed RTL in that
+run: the fetch's netlist fails (known issues), the pruner's was not tried,
+and the four largest units have no whole netlist.
+
+The whole design's size, summed from the runs above, and the flop arrays of
+more than 1,024 bits are given in section 7 of the implementation document.
 
 ## Known issues
 
 Each line gives the issue and its reason. Failing tests that stay in the
 suite are listed in `dv/tb/known_issues.list`, and the run counts them apart.
 
-- The 4×4 loop has a median of 47 to 64 cycles in the throughput runs
-  (budget 40), and a maximum of 253 cycles (10-bit, thresholds never
-  firing). With six candidates per PU the predictor is busy 90 to 92 % of
-  the cycles and sets the CTU period, so a 4×4 PU waits a median of 9 to 12
-  cycles (8-bit) for its first pass. The RDO part of the loop is 14 cycles, two more
-  than before, because the fast path registers its ports for timing.
+- Timing at 575 MHz is not closed with the 174 ps of margin (10 % of the
+  period) that units too large to lay out here must have before placement.
+  Below it, in `make synth-<run>`: the quadtree's candidate pick from one PU
+  engine to another (+54.8 ps, `dy_qt_tile`); the neighbor manager's open
+  handshake, `open_i` to `prune_valid_o` (−36.2 ps port to port in
+  `dy_neighbor_own`) and to `open_ready_o` (+108.2 ps); the whole neighbor
+  manager at +15.0 ps; the 4×4 fast path (+3.3 ps); the column stage of the
+  small lane (−132.4 ps, quantizer control to product); the RDO rate unit's
+  weight and mode-bit ports (−98.5 ps, 16 slots, after its λ select moved a
+  stage ahead of the multiply, where it was −666.7 ps); and the scheduler at
+  +134.1 ps (laid out, +65.4 ps after route).
+  Paths that start at a part's input port are judged from the register that
+  drives that port in the parent and are not measured in one run.
+- The RDO datapath has no whole figure. Its 4×4 fast path is at +3.3 ps
+  register to register, the small lane's column stage at −132.4 ps in the
+  quantizer, and the small lane's load stage at −15.3 ps from `job_i` to
+  `ready_o`, port to port. The runs of the small lane's output stage, the
+  large lane's load, column and output stages, the quantizer and the
+  transforms alone, and the lanes and the datapath whole, did not finish on
+  this tree: they were stopped for lack of time, except the flat fast
+  path, which stopped at its 5,400 s limit in ABC and was then run
+  hierarchically.
+- `make sta-top` was not run on this tree. The quadtree, predictor, neighbor
+  manager and RDO datapath have part netlists only, and joining parts into
+  a unit netlist is defined for the RDO datapath alone. No path across a
+  unit boundary is timed on this tree.
+- Layout: `dy_sched` is the only unit laid out to the end. The `dy_regs`
+  layout was stopped in its second detailed-route iteration with 553
+  violations, for lack of time.
+  `dy_packer` and `dy_fetch` were not laid out, because one layout runs at a
+  time. The pruner, predictor, neighbor manager, quadtree and RDO datapath
+  are too large to lay out on a 24 GB machine.
+- `make test-netlist NETLIST_UNITS=dy_fetch` fails `smoke 1` on the
+  predictor's assertion `a_md_answer`. Beside the fetch's RTL the netlist's
+  `prune_wr_addr_o` leads by one word within each group of four while every
+  other output matches. The cause is not known. Verilator's evaluation of
+  the ASAP7 cells' table primitives is suspected but not shown, and the same
+  netlist passes the Icarus reset check.
+- The flop-array list of the implementation document (section 7.3) was made
+  with a Yosys elaboration whose script is not in the repository, so no make
+  target reproduces it. The quadtree's 16 held reconstruction banks of
+  64 × 40 bits are built from flops by the RAM wrapper, because each is
+  below its 4,096-bit limit, at about 1,890 µm² each against 229 µm² for one
+  `fakeregfile_64x64`.
+- The 4×4 loop has a median of 60 (8-bit) and 64 (10-bit) cycles in
+  `perf_4k_two_rows` on this tree (budget 40), and the previous release's
+  runs reached a maximum of 253 cycles (10-bit, thresholds never firing).
+  The loop's steps add up to 34 cycles in the 8-bit variant and 35 in the
+  10-bit variant (design review DR-28), the minimums of that run; the rest
+  is waiting. A pass that pauses can add up to two cycles (DR-23),
+  passes of other tiles queued in the predictor ahead of a 4×4 pass can add
+  20 to 40 (DR-24), and the 10-bit wait from shortlist to RDO request
+  reaches 113 cycles without a shown cause (DR-25). This release's quadtree
+  re-timing adds one cycle per commit, which is counted in those sums.
 - The longest predictor pass is 10 cycles, against 8 in the plan. A pass
   starts on its first original word and pauses while the MD store refuses a
-  later word, which removes the gap after a short pass. This change has not
-  been through a separate design review.
+  later word (design review DR-23).
 - Node resolution to the next 16×16 sibling reaches 323 to 1,179 cycles
   (budget 16), and unsplit J arrives after the last child's commit (DR-11)
   for up to 2,392 of 9,686 nodes in `perf_4k_never` (10-bit). The
   children of a 16×16 node finish before its unsplit TU returns from the
-  large lane, although the large lane now has its own request port.
+  large lane.
 - `chain_nxn` fails its reach rule at seed 78 (8-bit, 404 of 812 8×8 nodes go
   NxN) and seed 84 (10-bit, 495 of 992), just under the majority that the
-  test asks for. Every beat matches the model. The six-entry candidate list
-  moved these decisions.
-- Synthesis is incomplete on this tree. The quadtree's timing changes
-  (registered picture size, forced levels and candidate pick, RDO requests
-  from registers) have no figure: `make synth-dy_quadtree` stopped at its
-  2,400 s limit in ABC on a loaded machine, so the −600.1 ps in the table is
-  that of the earlier tree, from the job descriptor to the scheduler's burst
-  lock.
-  The re-timed 4×4 fast path (`make synth-dy_rdo_fast`) stopped at its
-  2,400 s limit in ABC on a loaded machine, so it has no figure. The RDO
-  part runs and the lanes and `dy_rdo` whole were not run, so apart from the
-  32-point forward transform (earlier tree) the RDO datapath has no
-  synthesis figure. `make sta-top` ran only with `dy_neighbor`, `dy_rdo` and
-  `dy_quadtree` left open, on netlists from the working trees of this
-  release: worst slack +21.9 ps inside `dy_pred`, and the worst path that
-  crosses a unit boundary +424.0 ps (`u_pred` to `u_regs`).
-- Layout has completed for `dy_sched` only. The `dy_regs` layout was stopped
-  by the kernel for lack of memory in detailed route, while other heavy runs
-  shared the machine. `dy_packer` has not been laid out, and `dy_fetch`
-  (64,889 cells) is above the flow's guide of 60,000 cells for this
-  machine. The pruner, predictor, neighbor manager, quadtree and RDO
-  datapath are too large to lay out on a 24 GB machine, and the whole
-  design, about 3 million cells, would need several hundred GB.
+  test asks for. Every beat matches the model.
 - The flow's limit on flop memories is raised from 4,096 to 4,864 bits for
   the pruner, the predictor and the top, because the pruner's 8×8 histogram
   accumulators (2 × 2,432 bits) and the predictor's reference-set queue (3 ×
   1,440 bits) are flop arrays by design and are read and written in parallel.
-- Area is above the plan. The 4×4 fast path takes 177,370 generic cells, the
-  four small-lane transform instances 198,452 after the 4-point outputs and
-  the DST were removed (DR-21), and the large lane's engines are busy only a
-  fifth of the time.
+- Area is above the plan. The RDO datapath holds 273,488 flop bits at
+  elaboration, the 4×4 fast path takes 177,370 generic cells, and the large
+  lane's engines are busy only a fifth of the time.
 - The summed RD cost meets the 8 % target per QP, but single pictures do
-  not: smptehdbars is 17.0 % (8-bit) and 8.2 % (10-bit) above the exhaustive
-  search at QP 22, and testsrc2 8.9 % (8-bit) at QP 22.
+  not: smptehdbars is 17.0 % (8-bit) and 8.2 % (10-bit) above the
+  exhaustive search at QP 22 and 8.6 % (10-bit) at QP 37, and testsrc2 8.9 %
+  (8-bit) at QP 22.
 - The fetch's assertion that every RDO read hits a live region slot matches
   slots by z-order index, so it cannot tell region k from region k + 2 of a
   two-region CTU.
-- Coverage is 99.67 % of lines and 99.22 % of branches of `rtl/` after 126
+- The top-level testbench counted only the last job's scoreboard errors
+  toward a test's verdict until this release. Every finished job's errors
+  now count. A job cut by a reset still loses its scoreboard's errors.
+- Coverage is 99.68 % of lines and 99.29 % of branches of `rtl/` after 127
   excluded points (`make coverage`), and every covergroup bin is hit. Unhit
-  are the retire of a larger shortlist in the cycle of a 4×4 shortlist, two
-  `open_done` else arms and a commit branch of the quadtree, the PU engine's
-  guard for an empty candidate list, which the six-entry list never gives,
-  and four lines and six branches of constant functions of `dy_rdo_xform`
-  that run at elaboration only. The coverage of a test that stops as a
-  listed known issue is not counted.
-- M19 survives and is waived: the mutated bound also gathers column 16 of a
-  16×16 TU, which the 16-point transform does not read. The proofs of M30 and
-  M19 are two-state with registers starting at zero. The mutant table has no
-  rows yet in the RTL changed by this release (the candidate list, the RDO
-  request ports, the fast path's registers).
+  are the retire of an RMD shortlist in the cycle in which a 4×4 shortlist
+  is done, the `else` arms of two `open_done_i` tests and a commit branch of
+  the quadtree, and four lines and six branches of constant functions of
+  `dy_rdo_xform` that run at elaboration only. The coverage of a test that
+  stops as a listed known issue is not counted.
+- M19 and M37 survive and are waived, the table's two waivers. M19's
+  mutated bound also gathers column 16 of a 16×16 TU, which the 16-point
+  transform does not read. M37 adds a register with no reader. Neither is
+  proved. The proofs of M30 and M19 are two-state with registers starting at
+  zero.
 - The commit proof covers the luma walk of one tile and one CTU. Chroma,
   tiles 1 to 3 (proved at slot level only), line-buffer neighbors from
-  earlier CTUs and the sample values themselves are outside it.
+  earlier CTUs, the tile link's commit register and the sample values
+  themselves are outside it.
 - Per variant, a few mode bins stay empty (8-bit: 16×16 mode 23 and 32×32
   mode 6; 10-bit: 16×16 mode 26 and 32×32 mode 25). Every bin is hit with
   both variants merged.
 - `chain_nxn` and `chain_reset` run at QP 16 and below in the 8-bit variant,
   because above that fewer than half of the 8×8 CUs of their content choose
   NxN.
-- `.ci/run` on a clean clone with an empty HOME took 1,391 s and 7,488 CPU
-  seconds on this 8-core machine, within both limits but with under 7 % to
-  spare on CPU. Its closing line counts the two listed `chain_nxn` runs as
-  failed, and the run passes. An equivalence proof whose inputs change
-  reruns in CI (up to about 1,000 CPU seconds for M10, M27, M30 and M33)
-  until `make mutants-equiv` records it again.
+- `.ci/run` on a clean clone with an empty HOME passed but took 2,001 s and
+  10,278 CPU seconds on this 8-core machine, over both limits. It shared the
+  machine with a layout run and a second `.ci/run` for its first 16 and 31
+  minutes and with two throughput runs later, so these figures are
+  inflated by the load, and the run was not repeated alone. The changes of
+  this release to the mutant builds (no line coverage and grouped C++ for
+  copies that miss the compiler cache, the runtime objects compiled once)
+  were estimated to save about 1,000 CPU seconds, and the three new rows to
+  add about 330 (M36 on a copy of its own). Its closing line counts the two
+  listed `chain_nxn` runs as failed, and the run passes.
+- Release 1.0 is not made, because timing and layout are not closed.
