@@ -14,36 +14,43 @@ variants have the same ports and register map.
 2 Ports
 =======
 
-The ports are listed in the following table. Bus ports are packed structs,
-declared in ``dy_pkg`` and passed to ``dy_imd_top`` as type parameters.
+The ports of ``dy_imd_8b`` and ``dy_imd_10b`` are listed in the following
+table. ``dy_imd_top`` has the same ports, with the configuration struct as the
+parameter ``Cfg`` and each bus type as a type parameter whose default is the
+struct of ``dy_pkg`` given here.
 
-=================================  ======  ======================================
-Port                               Dir     Description
-=================================  ======  ======================================
-``clk_i``                          in      clock, 575 MHz target
-``rst_ni``                         in      asynchronous reset, active low
-``apb_req_i``, ``apb_rsp_o``       in/out  APB4 slave, 12-bit address, 32-bit data
-``axi_req_o``, ``axi_rsp_i``       out/in  AXI4 read master (AR and R), 128-bit data
-``syn_req_o``, ``syn_rsp_i``       out/in  AXI4-Stream syntax master
-``rec_req_o``, ``rec_rsp_i``       out/in  AXI4-Stream recon master
-``irq_done_o``                     out     level interrupt, job done
-``irq_error_o``                    out     level interrupt, job error
-=================================  ======  ======================================
+===============  ===  =================  ====  ================================
+Port             Dir  Type               Bits  Description
+===============  ===  =================  ====  ================================
+``clk_i``        in   ``logic``          1     clock, 575 MHz target
+``rst_ni``       in   ``logic``          1     asynchronous reset, active low
+``apb_req_i``    in   ``dy_apb_req_t``   54    APB4 slave request
+``apb_rsp_o``    out  ``dy_apb_rsp_t``   34    APB4 slave response
+``axi_req_o``    out  ``dy_axi_req_t``   71    AXI4 read master, AR and RREADY
+``axi_rsp_i``    in   ``dy_axi_rsp_t``   137   AXI4 read master, ARREADY and R
+``syn_req_o``    out  ``dy_axis_req_t``  133   AXI4-Stream syntax master
+``syn_rsp_i``    in   ``dy_axis_rsp_t``  1     TREADY of the syntax stream
+``rec_req_o``    out  ``dy_axis_req_t``  133   AXI4-Stream recon master
+``rec_rsp_i``    in   ``dy_axis_rsp_t``  1     TREADY of the recon stream
+``irq_done_o``   out  ``logic``          1     level interrupt, job done
+``irq_error_o``  out  ``logic``          1     level interrupt, job error
+===============  ===  =================  ====  ================================
 
 The structs carry the signals of the following table, in the order of their
-declaration in ``dy_pkg``.
+declaration in ``dy_pkg``. The first signal is the most significant, and a
+signal without a width is one bit.
 
 =================  ===========================================================
 Struct             Signals
 =================  ===========================================================
-``dy_apb_req_t``   PADDR (12 bits), PPROT, PSEL, PENABLE, PWRITE, PWDATA (32
-                   bits), PSTRB
+``dy_apb_req_t``   PADDR (12 bits), PPROT (3 bits), PSEL, PENABLE, PWRITE,
+                   PWDATA (32 bits), PSTRB (4 bits)
 ``dy_apb_rsp_t``   PREADY, PRDATA (32 bits), PSLVERR
-``dy_axi_req_t``   AR channel (ARID of 4 bits, ARADDR of 40 bits, ARLEN,
-                   ARSIZE, ARBURST, ARLOCK, ARCACHE, ARPROT, ARQOS), ARVALID,
-                   RREADY
-``dy_axi_rsp_t``   ARREADY, R channel (RID of 4 bits, RDATA of 128 bits, RRESP,
-                   RLAST), RVALID
+``dy_axi_req_t``   AR channel (ARID of 4 bits, ARADDR of 40 bits, ARLEN of 8,
+                   ARSIZE of 3, ARBURST of 2, ARLOCK, ARCACHE of 4, ARPROT
+                   of 3, ARQOS of 4), ARVALID, RREADY
+``dy_axi_rsp_t``   ARREADY, R channel (RID of 4 bits, RDATA of 128 bits, RRESP
+                   of 2, RLAST), RVALID
 ``dy_axis_req_t``  TDATA (128 bits), TLAST, TDEST (2 bits, tile index), TUSER
                    (1 bit, first beat of a packet), TVALID
 ``dy_axis_rsp_t``  TREADY
