@@ -61,7 +61,9 @@ Pictures come from ``dv/tests/cases``, rendered by ``dv/scripts/gen_cases.sh``
 from ffmpeg's lavfi sources (testsrc2, mandelbrot, smptehdbars, a noise filter
 over a flat colour, flat colour, flat regions between smptehdbars regions, and
 full-scale patterns: a 10-bit half picture, every sample at full scale, and
-columns and rows alternating between 0 and full scale). Sizes with partial
+columns and rows alternating between 0 and full scale) and from ffmpeg's
+expression filter (sinusoidal stripes along one angular mode per CTU row,
+constant along the mode's direction). Sizes with partial
 CTUs are used throughout. Larger pictures and special content (noise,
 flat and noisy 8×8 blocks, ramps, saturated checkerboards) are synthesized by
 the testbench from the seed.
@@ -161,18 +163,27 @@ cov_counters         a job, then JOB_CYCLES within 16 cycles of the testbench's
                      both near zero 20 cycles into the next job
 cov_angles           512×128 with two tiles and a random map, stripes along the
                      direction of one angular mode per 32×32 region, modes 2 to
-                     34 in turn (meant for the angular bins of 16×16 and 32×32
-                     PUs, of which it reaches few, section 6.3)
+                     34 in turn (written for the angular bins of 16×16 and 32×32
+                     PUs)
+modes_vertical       stripe picture of modes 18 to 34, 64×1088 at QP 27 (fails
+                     unless every mode of the range is chosen by a 16×16 or
+                     32×32 PU)
+modes_horizontal     the same for modes 10 to 17, 64×512 at QP 32
+modes_positive       the same for modes 2 to 9, 128×512 at QP 7, two CTUs per
+                     row because these modes read below the block
 ===================  ====================================================================
 
 The long list (``make test-tb-long``) holds four-tile pictures over several
 CTU rows, random tests on eight seeds, ``chain_random`` on eight seeds (picture
 size, tile columns, QP, delta-QP map, thresholds, backpressure, stalls and AXI
 latency drawn per seed), the throughput runs and the RD-cost
-runs. The throughput runs use 3840×256 with four tiles, 150-cycle latency and
-25 % TREADY deassertion, with thresholds off and with thresholds on that never
-fire. The steady-state window opens when the first CTU row has left both
-streams and closes when the last row starts on a stream. At both points the
+runs. The throughput runs use a synthesized 3840-wide picture with four
+tiles, 150-cycle latency and 25 % TREADY deassertion on both streams.
+``perf_4k_two_rows`` is the measurement of the cycle target itself, two CTU
+rows (3840×128) averaged over the whole job. ``perf_4k_off`` and
+``perf_4k_never`` use 3840×256, with thresholds off and with thresholds on
+that never fire. The steady-state window opens when the first CTU row has
+left both streams and closes when the last row starts on a stream. At both points the
 test reads JOB_CYCLES and PRED_BUSY over APB. It fails when the window takes
 more than 4,600 cycles per CTU that left both streams, when the predictor is
 busy in less than 85 % of the window's cycles, when a counter reads zero while
@@ -271,16 +282,17 @@ DR-10   RDO unit test ``dr10`` (section 4.2).
 DR-11   ``perf_4k_off`` and ``perf_4k_never`` count the nodes whose unsplit J
         arrives after the last child's commit, per level and on both RDO
         lanes (``PERF`` lines of the quadtree monitor).
-DR-20   ``perf_4k_off`` and ``chain_nxn`` print the wait from shortlist to RDO
-        request in their ``PERF`` lines.
-DR-22   ``chain_random`` seeds 64 and 68 (long list) and ``chain_fire`` seed
-        74 trip the neighbor manager's read-after-write assertion if a pass
-        reads a reference slot in the cycle of its write.
 DR-12   ``dr12_lead`` (1032×136, four tiles of four and five CTUs) with the
         tile-lead check of section 1.2.
 DR-13   ``reset_twice`` with the tag stepped by one per job.
 DR-14   ``dr14_128`` (128×128, one tile) and ``dr14_1000`` (1000 wide, four
         tiles) must be accepted.
+DR-20   RDO unit test ``dr20`` (section 4.2). ``perf_4k_off`` and
+        ``chain_nxn`` print the wait from shortlist to RDO request in their
+        ``PERF`` lines.
+DR-22   ``chain_random`` seeds 64 and 68 (long list) and ``chain_fire`` seed
+        74 trip the neighbor manager's read-after-write assertion if a pass
+        reads a reference slot in the cycle of its write.
 ======  ==========================================================================
 
 4 Unit Testbenches
@@ -299,7 +311,9 @@ finish, and ``stall`` also drops MD-store ready to 40 %. ``quad_stream``
 sends the RMD passes of one 4×4 PU in every tile back to back with the MD
 store always ready. The predictor must accept a pass and send one write in
 every cycle of the stream, and both must span as many cycles as there are
-passes.
+passes. ``mixed_stream`` sends the RMD passes of one PU of each size, each in
+its own tile, back to back with the MD store always ready, and requires the
+predictor to be busy in every cycle from the first beat to the last.
 
 The testbench assumes the following protocol, taken from the package and the
 microarchitecture document: reference slot equals the PU level for luma and 4
@@ -325,6 +339,11 @@ slot for all tiles and planes.
 
 ``dr10`` measures a 4×4 request alone and again right behind a 32×32 request
 of another tile. The 4×4 behind the 32×32 must return within 8 cycles of its
+latency alone.
+
+``dr20`` sends luma 32×32 TUs of four tiles to the large-lane port until
+one is held there, then a 4×4 request to the small-lane port. The 4×4 must be
+taken in its first cycle, beside the held request, and must still meet its
 latency alone.
 
 Every 4×4 TU takes the one-beat fast path. ``dr10`` requires its data beat
@@ -504,28 +523,27 @@ unreachable was hit.
 --------------
 
 Exclusions are kept in ``dv/tb/coverage_exclusions.list``, one rule and its
-reason per line. The following table lists the rules by kind, with the points
-they removed in the run of section 6.3.
+reason per line. The following table lists the rules by kind. ``make
+coverage`` prints the points that each rule removed, and section 6.3 gives
+the excluded points per unit.
 
-=========================================  ======  ===============================================
-Rule                                       Points  Reason
-=========================================  ======  ===============================================
-Code between ```ifndef SYNTHESIS`` and     30      assertions and their helper logic, which are
-its ```endif``                                     not synthesized
-22 functions in ``dy_qt_store`` and the    61      called only for parameters, localparams and
-RDO transform units                                generate conditions, so evaluated at
-                                                   elaboration
-``default`` arm of the state machines of   4       every declared state has its own arm
+=========================================  =====  ===============================================
+Rule                                       Rules  Reason
+=========================================  =====  ===============================================
+Code between ```ifndef SYNTHESIS`` and     1      assertions and their helper logic, which are
+its ```endif``                                    not synthesized
+Functions in ``dy_qt_store`` and the RDO   23     called only for parameters, localparams and
+transform units                                   generate conditions, so evaluated at
+                                                  elaboration
+``default`` arm of the state machines of   4      every declared state has its own arm
 ``dy_qt_chroma``, ``dy_qt_pu``,
 ``dy_qt_walk`` and ``dy_regs``
-``else`` of ``check_done`` in ``dy_regs``  1       START lands at least three cycles after a
-                                                   configuration write, asserted by
-                                                   ``a_settled_at_check``
-``else`` of the luma above-line bound in   1       the 96-sample line is loaded in parts 0 to 2
-``dy_nbr_tile``
-Upper clip of the λ index in               1       the CTU QP is already clipped to 51
-``dy_qt_tile``                                     (specification section 8)
-=========================================  ======  ===============================================
+``else`` of ``check_done`` in ``dy_regs``  1      START lands at least three cycles after a
+                                                  configuration write, asserted by
+                                                  ``a_settled_at_check``
+Upper clip of the λ index in               1      the CTU QP is already clipped to 51
+``dy_qt_tile``                                    (specification section 8)
+=========================================  =====  ===============================================
 
 6.3 Results
 -----------
@@ -580,9 +598,10 @@ branch points, and ``make coverage`` then fails for lack of them.
 Verilator 5.052 leaves the count of a branch at zero when the branch ends in
 a ``return`` statement, though the branch runs. A two-function example that
 writes the same branches once with ``return`` and once with assignments shows
-it. Such branches are excluded by rule, so the code inside them is not
-measured. Covergroup bin counters are registered by address, so the coverage
-group object must live until the end of the simulation. The testbench's
+it. The exclusion list has no rule for such branches, so a branch of
+``rtl/`` that ended in a ``return`` would be reported as uncovered.
+Covergroup bin counters are registered by address, so the coverage group
+object must live until the end of the simulation. The testbench's
 environment does.
 
 7 Formal Proofs
@@ -692,9 +711,9 @@ The properties of section 7.1 run in the same bind file as
 ``a_pass_after_write`` and ``a_walk_open_commit``, on every tile with one bit
 per 4×4 block, cleared at the tile's CTU start. ``a_open_prefix_committed``
 checks the walk invariant that closes the induction: at a luma open, every
-in-picture block ahead of it in z-scan order is committed. With the bind file
-in place, the default list passes on the 8-bit variant (41 tests,
-``make test-tb-8b``). The 10-bit variant has not been run with it yet.
+in-picture block ahead of it in z-scan order is committed. The bind file is
+part of the top-level testbench (``dv/tb/tb.f``), so every top-level test of
+both variants runs these assertions.
 
 7.3 Deliberate Test Bugs
 ------------------------
@@ -754,8 +773,18 @@ The following checks are not in place yet:
 * A child in flight when its parent resolves (DR-07), and chroma of one
   region overlapping luma of the next, are not visible at the ports.
   ``dr07_fire`` and ``chroma_overlap`` make them likely and check the output.
-* DR-06 and DR-08 are checked only through bit-exact output. Their assertions
-  on capture order and copy count belong to the RTL.
+* DR-08 is checked only through bit-exact output and the copy-count
+  assertion of the RTL. DR-06 is checked at the top level through bit-exact
+  output and the scheduler's assertion that no pass precedes its open, and
+  is proved only for the luma walk of one tile (section 7.4).
+* No test bounds the longest predictor pass (DR-23) or the wait from a 4×4
+  shortlist to its RDO request (DR-25). The throughput runs print both and
+  check neither, because the documents set no limit for them. No predictor
+  unit test queues 8-beat passes ahead of a 4×4 pass (DR-24).
+* A reset released close to a clock edge (DR-15) is not simulated. Every
+  top-level test runs through the reset synchronizer, and the recovery and
+  removal timing of the synchronized reset across the whole design is not
+  checked, because ``make sta-top`` was not run on this tree.
 
 10 Continuous Integration
 =========================
