@@ -61,8 +61,10 @@ The findings are listed in the following table.
        cost is known, which adds about 7,300 cycles per tile-CTU.
      - Children are never held. Thresholded levels' unsplit passes run in the
        chain class, and firing cancels the subtree.
-     - ``perf_4k_never`` against ``perf_4k_off``
-     - runs, see README results
+     - ``perf_4k_never`` against ``perf_4k_off``, each held to 4,600 cycles
+       per CTU and 85 % predictor busy
+     - passes in the previous release's runs (README results), not re-run
+       on this tree
    * - DR-03
      - high
      - A reset with bursts outstanding lets stale beats be written as the new
@@ -142,8 +144,8 @@ The findings are listed in the following table.
        cycles.
      - ``perf_4k_off`` and ``perf_4k_never`` count late unsplit costs through
        the quadtree monitor
-     - fails: 216 to 2,392 nodes per run are late (README results, known
-       issue)
+     - fails: 216 to 2,392 nodes per run are late in the previous release's
+       runs (README results), listed in the README's known issues
    * - DR-12
      - medium
      - With 17 CTU columns in four tiles, tile 2 runs ahead of tile 3 without
@@ -175,9 +177,11 @@ The findings are listed in the following table.
        reset one cycle longer than others.
      - A reset synchronizer at the top drives every unit, and the raw reset
        pin is an asynchronous input in the timing constraints.
-     - Every top-level test runs through the synchronizer; the gate-level
-       reset run is not built
-     - partly covered
+     - Every top-level test runs through the synchronizer. The recovery and
+       removal timing of the synchronized reset across the units needs
+       ``make sta-top``, which was not run on this tree (test plan section
+       9).
+     - open, fix in place but its timing not checked
    * - DR-16
      - high
      - The pruner's candidate banks of a tile swap when the quadtree releases
@@ -241,7 +245,8 @@ The findings are listed in the following table.
        behind a full queue and requires a 4×4 request to be taken in its
        first cycle. ``perf_4k_off`` and ``chain_nxn`` print the wait from
        shortlist to RDO request of 4×4 and 8×8 PUs in their ``PERF`` lines.
-     - ``dr20`` passes in both variants
+     - ``dr20`` passes in both variants. The wait at the top level is
+       open as DR-25.
    * - DR-21
      - low
      - Every 4×4 TU takes the fast path, so the small lane's transform
@@ -366,10 +371,10 @@ The findings are listed in the following table.
        the pause bound of DR-23 set to 7 cycles. Offering the commit around
        the register would bring back the path that the register removed.
        Either change is a design change that has not been made.
-     - The quadtree monitor's ``PERF`` lines of ``perf_4k_off`` give the
-       loop minimum, which should read 34 (8-bit) once re-run. The
-       throughput rows of the README are from the previous release and
-       were not re-run on this tree.
+     - The quadtree monitor's ``PERF`` lines give the loop minimum.
+       ``perf_4k_two_rows`` on this tree reads 34 (8-bit) and 35 (10-bit)
+       (README results, ``make test-tb-long``). ``perf_4k_off`` and
+       ``perf_4k_never`` were not re-run on this tree.
      - open, listed in the README's known issues
    * - DR-29
      - low
@@ -387,5 +392,6 @@ The findings are listed in the following table.
      - ``perf_4k_off`` of ``make test-tb-long``, medians of the loop steps
        against the table
      - closed for section 3.2, which has the commit register's row, and
-       section 10, which gives the sums of 34 and 35. The throughput runs
-       were not re-run on this tree.
+       section 10, which gives the sums of 34 and 35. The loop minimums of
+       ``perf_4k_two_rows`` on this tree equal these sums. The step medians
+       of ``perf_4k_off`` were not re-run on this tree.
