@@ -141,7 +141,8 @@ nxn_bottom_left      4×4 cells of random level and ramp at QP 12, four tiles, s
                      NxN CUs or no such PU in planar or modes 2 to 9)
 edge_modes           straight edges at 45° in both senses and steeper negative
                      angles across tile and picture edges, four tiles (fails
-                     unless PUs on those edges choose mode 2 and modes 11 to 25)
+                     unless PUs on those edges choose mode 2, mode 34 and
+                     modes 11 to 25)
 chroma_overlap       smooth luma under dense chroma texture at QP 22, one tile,
                      eight regions, so chroma of a region runs while luma of the
                      next region is decided (checked through bit-exact output)
