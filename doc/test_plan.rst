@@ -782,6 +782,8 @@ The following checks are not in place yet:
   shortlist to its RDO request (DR-25). The throughput runs print both and
   check neither, because the documents set no limit for them. No predictor
   unit test queues 8-beat passes ahead of a 4×4 pass (DR-24).
+* The scoreboard errors of a job that a reset cuts are not counted toward
+  the test's verdict. The errors of every finished job are.
 * A reset released close to a clock edge (DR-15) is not simulated. Every
   top-level test runs through the reset synchronizer, and the recovery and
   removal timing of the synchronized reset across the whole design is not
