@@ -420,6 +420,18 @@ DST is held against the orthonormal DST-VII matrix written in numpy. Inputs are
 full-scale constant, checkerboard and stripe residuals, and random residuals of
 full and small amplitude, for both bit depths.
 
+4.5 Register Header
+-------------------
+
+``make check-regs-header`` (part of ``make test``) runs
+``sw/check_regs_header.py``, which compares ``sw/dy_imd_regs.h`` with the
+register map of the interface document (section 3.2) and with the address
+constants of ``dy_regs``. Every offset, indexed offset and field mask must
+agree, a field named in the table must have a mask and shift of the same
+name at the same bits, and the ID and VERSION values and the 52 λ entries
+must match. The check also fails when it cannot read a row or field of the
+table or a define of the header.
+
 5 Transform Bound
 =================
 
