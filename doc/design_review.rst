@@ -63,8 +63,8 @@ The findings are listed in the following table.
        chain class, and firing cancels the subtree.
      - ``perf_4k_never`` against ``perf_4k_off``, each held to 4,600 cycles
        per CTU and 85 % predictor busy
-     - passes in the previous release's runs (README results), not re-run
-       on this tree
+     - passes in the 10-bit runs of this tree and the 8-bit runs of the
+       previous release (``make test-tb-long``)
    * - DR-03
      - high
      - A reset with bursts outstanding lets stale beats be written as the new
@@ -144,8 +144,9 @@ The findings are listed in the following table.
        cycles.
      - ``perf_4k_off`` and ``perf_4k_never`` count late unsplit costs through
        the quadtree monitor
-     - fails: 216 to 2,392 nodes per run are late in the previous release's
-       runs (README results), listed in the README's known issues
+     - fails: 378 of 12,941 nodes (``perf_4k_off``) and 2,375 of 9,668
+       (``perf_4k_never``) are late in the 10-bit runs of this tree
+       (``make test-tb-long``), listed in the README's known issues
    * - DR-12
      - medium
      - With 17 CTU columns in four tiles, tile 2 runs ahead of tile 3 without
@@ -322,7 +323,8 @@ The findings are listed in the following table.
      - None yet, because the documents do not show the cause.
      - ``perf_4k_off`` prints the wait but has no limit for it. ``dr20``
        tests the RDO datapath alone and cannot see waits in the quadtree.
-     - open, listed in the README's known issues
+     - open, listed in the README's known issues. The 10-bit
+       ``perf_4k_off`` run of this tree waits up to 99 cycles.
    * - DR-26
      - low
      - The status column of the design review disagrees with the measured
@@ -372,9 +374,9 @@ The findings are listed in the following table.
        the register would bring back the path that the register removed.
        Either change is a design change that has not been made.
      - The quadtree monitor's ``PERF`` lines give the loop minimum.
-       ``perf_4k_two_rows`` on this tree reads 34 (8-bit) and 35 (10-bit)
-       (README results, ``make test-tb-long``). ``perf_4k_off`` and
-       ``perf_4k_never`` were not re-run on this tree.
+       ``perf_4k_two_rows`` on this tree reads 34 (8-bit) and 35 (10-bit),
+       and ``perf_4k_off`` and ``perf_4k_never`` read 35 in the 10-bit
+       runs of this tree (``make test-tb-long``).
      - open, listed in the README's known issues
    * - DR-29
      - low
@@ -392,6 +394,7 @@ The findings are listed in the following table.
      - ``perf_4k_off`` of ``make test-tb-long``, medians of the loop steps
        against the table
      - closed for section 3.2, which has the commit register's row, and
-       section 10, which gives the sums of 34 and 35. The loop minimums of
-       ``perf_4k_two_rows`` on this tree equal these sums. The step medians
-       of ``perf_4k_off`` were not re-run on this tree.
+       section 10, which gives the sums of 34 and 35. In the 10-bit
+       ``perf_4k_off`` run of this tree the medians of the table's steps
+       after the first pass equal it (2 cycles from last response to commit
+       accepted), and the loop minimum equals the sum.
