@@ -63,8 +63,7 @@ The findings are listed in the following table.
        chain class, and firing cancels the subtree.
      - ``perf_4k_never`` against ``perf_4k_off``, each held to 4,600 cycles
        per CTU and 85 % predictor busy
-     - passes in the 10-bit runs of this tree and the 8-bit runs of the
-       previous release (``make test-tb-long``)
+     - passes in both variants on this tree (``make test-tb-long``)
    * - DR-03
      - high
      - A reset with bursts outstanding lets stale beats be written as the new
@@ -144,9 +143,10 @@ The findings are listed in the following table.
        cycles.
      - ``perf_4k_off`` and ``perf_4k_never`` count late unsplit costs through
        the quadtree monitor
-     - fails: 378 of 12,941 nodes (``perf_4k_off``) and 2,375 of 9,668
-       (``perf_4k_never``) are late in the 10-bit runs of this tree
-       (``make test-tb-long``), listed in the README's known issues
+     - fails: on this tree 199 of 13,091 nodes (8-bit) and 378 of 12,941
+       (10-bit) are late in ``perf_4k_off``, and 1,979 of 9,209 and 2,375
+       of 9,668 in ``perf_4k_never`` (``make test-tb-long``), listed in the
+       README's known issues
    * - DR-12
      - medium
      - With 17 CTU columns in four tiles, tile 2 runs ahead of tile 3 without
@@ -323,8 +323,9 @@ The findings are listed in the following table.
      - None yet, because the documents do not show the cause.
      - ``perf_4k_off`` prints the wait but has no limit for it. ``dr20``
        tests the RDO datapath alone and cannot see waits in the quadtree.
-     - open, listed in the README's known issues. The 10-bit
-       ``perf_4k_off`` run of this tree waits up to 99 cycles.
+     - open, listed in the README's known issues. On this tree the wait
+       reaches 54 cycles (8-bit) and 99 (10-bit) in ``perf_4k_off``, and
+       206 and 15 in ``perf_4k_never`` (``make test-tb-long``).
    * - DR-26
      - low
      - The status column of the design review disagrees with the measured
@@ -374,9 +375,8 @@ The findings are listed in the following table.
        the register would bring back the path that the register removed.
        Either change is a design change that has not been made.
      - The quadtree monitor's ``PERF`` lines give the loop minimum.
-       ``perf_4k_two_rows`` on this tree reads 34 (8-bit) and 35 (10-bit),
-       and ``perf_4k_off`` and ``perf_4k_never`` read 35 in the 10-bit
-       runs of this tree (``make test-tb-long``).
+       ``perf_4k_two_rows``, ``perf_4k_off`` and ``perf_4k_never`` read 34
+       (8-bit) and 35 (10-bit) on this tree (``make test-tb-long``).
      - open, listed in the README's known issues
    * - DR-29
      - low
@@ -394,7 +394,7 @@ The findings are listed in the following table.
      - ``perf_4k_off`` of ``make test-tb-long``, medians of the loop steps
        against the table
      - closed for section 3.2, which has the commit register's row, and
-       section 10, which gives the sums of 34 and 35. In the 10-bit
-       ``perf_4k_off`` run of this tree the medians of the table's steps
+       section 10, which gives the sums of 34 and 35. In the
+       ``perf_4k_off`` runs of this tree the medians of the table's steps
        after the first pass equal it (2 cycles from last response to commit
-       accepted), and the loop minimum equals the sum.
+       accepted), and the loop minimums equal the sums.
