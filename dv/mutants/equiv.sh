@@ -7,11 +7,14 @@
 # configuration, each naming the original tree @GOLD@ and the mutated copy
 # @GATE@. A row is proved when every one of its proofs passes. A proof that
 # finds a difference, errors or does not finish fails the run.
-# With EQUIV_RECORD=1 a passing proof is recorded in equiv/proved.list with a
-# digest of its inputs (the proof file, the row and every design file it
-# reads). With
-# EQUIV_REUSE=1 a proof whose digest is recorded there is reported as proved
-# without running again, and any other proof runs.
+# With EQUIV_RECORD=1 a passing proof is recorded in equiv/proved.list with
+# two digests, one of its inputs (the proof file, the row and every design
+# file it reads) and one of the two netlists that it compares. With
+# EQUIV_REUSE=1 a proof whose input digest is recorded there is reported as
+# proved without running again. Otherwise the netlists are read, and a proof
+# whose netlist digest is recorded is reported as proved. Any other proof
+# runs. With both, a proof of recorded inputs whose netlist digest is missing
+# has it read and recorded instead of running again.
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 
@@ -69,6 +72,36 @@ digest() {
   } | sha256sum | cut -d' ' -f1
 }
 
+# Digest of the proof file and of the gold and gate netlists as its scripts
+# read them. Source locations are removed, because they hold the paths of
+# the tree and the line numbers of unrelated edits.
+netlist_digest() {
+  local proof=$1 work=$2 side
+  for side in gold gate; do
+    {
+      awk -v section="[$side]" '/^\[/ { inside = ($0 == section); next } inside' "$work/$(basename "$proof")"
+      echo "attrmap -remove src"
+      echo "attrmap -modattr -remove src"
+      echo "write_rtlil $work/$side.digest.il"
+    } > "$work/$side.digest.ys"
+    yosys -q -l "$work/$side.digest.log" -s "$work/$side.digest.ys" > /dev/null 2>&1 || return 1
+  done
+  cat "$proof" "$work/gold.digest.il" "$work/gate.digest.il" | sha256sum | cut -d' ' -f1
+}
+
+# Replaces the line of one proof in the record. Two runs of this script may
+# record at the same time, so the update holds a lock.
+record_proof() {
+  mkdir -p build/equiv
+  (
+    flock 9
+    grep -v "^$1 " "$record" > "$record.new" 2> /dev/null
+    echo "$1 $2 $3" >> "$record.new"
+    { grep '^#' "$record.new"; grep -v '^#' "$record.new" | sort -V; } > "$record"
+    rm -f "$record.new"
+  ) 9> build/equiv/record.lock
+}
+
 # The partition pass recurses deeply on a merged module
 ulimit -s unlimited 2> /dev/null
 
@@ -96,19 +129,38 @@ for id in "${ids[@]}"; do
     name=$(basename "$proof" .eqy)
     start=$SECONDS
     sum=$(digest "$proof" "$id")
-    if [[ -n "${EQUIV_REUSE:-}" ]] && grep -qx "$name $sum" "$record" 2> /dev/null; then
+    read -r _ recorded_sum recorded_netlists < <(awk -v n="$name" '$1 == n' "$record" 2> /dev/null)
+    if [[ -n "${EQUIV_REUSE:-}" && "${recorded_sum:-}" == "$sum" && ( -z "${EQUIV_RECORD:-}" || \
+      "${recorded_netlists:-unread}" != unread ) ]]; then
       echo "$id $name proved, inputs unchanged since the recorded proof ($sum)"
       continue
     fi
     sed -e "s#@GOLD@#$PWD#g" -e "s#@GATE@#$PWD/$work/gate#g" "$proof" > "$work/$name.eqy"
+
+    # With both switches, the netlists of a recorded proof of the same inputs
+    # are the ones that it compared, so they are recorded without a new run
+    if [[ -n "${EQUIV_REUSE:-}" && -n "${EQUIV_RECORD:-}" && "${recorded_sum:-}" == "$sum" ]]; then
+      if netlists=$(netlist_digest "$proof" "$work"); then
+        record_proof "$name" "$sum" "$netlists"
+        echo "$id $name proved, inputs unchanged, netlists recorded ($netlists)"
+        continue
+      fi
+      echo "$id $name netlists not read ($work)"
+    fi
+    netlists=""
+    if [[ -n "${EQUIV_REUSE:-}${EQUIV_RECORD:-}" ]]; then
+      netlists=$(netlist_digest "$proof" "$work") || netlists=""
+    fi
+    if [[ -n "${EQUIV_REUSE:-}" && -n "$netlists" && "${recorded_netlists:-}" == "$netlists" ]]; then
+      echo "$id $name proved, netlists unchanged since the recorded proof ($netlists, $((SECONDS - start)) s)"
+      continue
+    fi
     (cd "$work" && timeout "$limit" eqy -j "${EQUIV_JOBS:-1}" -f "$name.eqy" > "$name.log" 2>&1)
     result=$(verdict "$work/$name.log" $?)
     echo "$id $name $result $((SECONDS - start)) s ($work/$name.log)"
     if [[ $result == proved && -n "${EQUIV_RECORD:-}" ]]; then
-      grep -v "^$name " "$record" > "$record.new" 2> /dev/null
-      echo "$name $sum" >> "$record.new"
-      { grep '^#' "$record.new"; grep -v '^#' "$record.new" | sort -V; } > "$record"
-      rm -f "$record.new"
+      [[ -n "$netlists" ]] || echo "$id $name netlists not read, only its input digest is recorded ($work)"
+      record_proof "$name" "$sum" "${netlists:-unread}"
     fi
     case $result in
       proved) ;;
