@@ -789,17 +789,23 @@ mutants   ``make mutants`` with the waived row's      nothing, after test
 ========  ==========================================  ===================================
 
 Every testbench is built once, with line coverage, and the test lists and
-``make coverage`` use that build. The generated C++ of every bench is
-compiled file by file (``--output-groups 0``) into the compiler cache under
-``build/ccache``, so a mutant copy recompiles only the files that its line
-changes. The fast-path C++ is compiled at ``-O1`` (``TB_OPT_FAST``) rather
-than Verilator's default ``-Os``. The 8-bit testbench took 2,201 CPU seconds
-to build at ``-Os`` from an empty cache, and one of its 3 MB evaluation files
-took 11.5 s at ``-O1`` and more than 185 s at ``-Os``, both measured on the
-loaded shared machine. In ``make test`` the unit benches wait for the 8-bit
-pruner bench, which stores the Verilator runtime objects in the compiler
-cache. The model's self-check runs once, in the run
-of ``make model-hevc`` that also writes the streams for ffmpeg, and
+``make coverage`` use that build. The generated C++ of every bench goes into
+the compiler cache under ``build/ccache``, so a mutant copy recompiles only
+the compiler inputs that its line changes. Each compile first loads a
+precompiled header of over 100 MB, which costs about 1.2 CPU seconds, so
+Verilator joins the files of a top-level bench into 16 inputs of about equal
+size for each path (``TB_GROUPS``), and a file larger than that share stays
+on its own. The unit benches are too small for Verilator to join their
+files. The fast-path C++ is compiled at ``-O1``
+(``TB_OPT_FAST``) rather than Verilator's default ``-Os``. The 8-bit
+testbench took 2,201 CPU seconds to build at ``-Os`` from an empty cache, and
+one of its 3 MB evaluation files took 11.5 s at ``-O1`` and more than 185 s
+at ``-Os``, both measured on the loaded shared machine. The same file takes
+169 CPU seconds at ``-O2`` against 18 s at ``-O1``. Every bench waits for a
+one-module bench with the same flags (``make tb-runtime``), which stores the
+Verilator runtime objects in the compiler cache, so that benches built side
+by side do not each compile them. The model's self-check runs once, in the
+run of ``make model-hevc`` that also writes the streams for ffmpeg, and
 ``make model-selftest`` runs it alone.
 
 10.2 Random Initial State
@@ -844,8 +850,10 @@ without optimization. The details are in ``dv/mutants/README.rst``.
 A proved row runs its eqy proof in CI unless ``dv/mutants/equiv/proved.list``
 holds a passing result of the same proof with the same digest of its inputs,
 which are the proof file, the table row and every design file that the proof
-reads. The digest changes with any change of those files, and the proof then
-runs again in CI.
+reads. When that digest differs, the gold and gate netlists are read and a
+second digest, of the proof file and both netlists without source locations,
+is compared with the recorded one. A proof runs again in CI only when the
+compared netlists or the proof file have changed.
 
 10.4 Checks Outside CI
 ----------------------

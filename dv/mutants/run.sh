@@ -30,10 +30,9 @@ cores=$(nproc)
 
 # Mutant benches are built with the flags of the product's own benches, so
 # the compiler cache that the test stage filled serves every generated C++
-# file that the mutated line leaves unchanged. Each file is compiled on its
-# own (--output-groups 0 in TB_FLAGS), and a copy costs mostly its
-# verilation, which is single-threaded. So as many rows run as there are
-# cores.
+# file that the mutated line leaves unchanged. A compiler input holds one or
+# two large files (TB_GROUPS), and a copy costs mostly its verilation, which
+# is single-threaded. So as many rows run as there are cores.
 jobs=${MUTANT_JOBS:-$cores}
 build_jobs=${MUTANT_BUILD_JOBS:-2}
 max_waived=2

@@ -7,13 +7,16 @@ TB_JOBS        ?= 4
 TB_OPT         ?=
 TB_OPT_FAST    ?= -O1
 TB_COVERAGE    ?= 1
-TB_GROUPS      ?= 0
+TB_GROUPS      ?= 16
 
 # The model's fast-path C++ is compiled at -O1, because gcc 12 at Verilator's
 # default -Os spends minutes on some of the large evaluation functions, and
 # the build then costs more than the test lists. TB_OPT sets every level.
-# Each generated file is compiled on its own (TB_GROUPS 0), so that a mutant
-# copy finds every file that its line leaves unchanged in the compiler cache.
+# Verilator joins the generated files of a top-level bench into TB_GROUPS
+# compiler inputs of about equal size for each path, and a file larger than
+# that share stays on its own. Each input loads a precompiled header of over
+# 100 MB, so a cold build then runs about a third as many compiles. A
+# mutant copy recompiles only the inputs that its line changes.
 TB_FLAGS        = --binary --timing --assert --coverage-user -Wno-fatal -Wno-lint -Wno-style \
                   --x-assign unique --x-initial unique --output-groups $(TB_GROUPS) \
                   $(if $(TB_COVERAGE),--coverage-line dv/tb/coverage.vlt) \
@@ -123,13 +126,28 @@ unit-build-pruner-%:
 	  $(TB_MODEL) dv/unit/pruner/dy_unit_pruner_tb.sv -Mdir $(TB_BUILD)/unit_pruner_$* \
 	  -o dy_unit_pruner_$*
 
-# Every bench compiles the same Verilator runtime objects, which the compiler
-# cache serves once one bench has stored them. The unit benches verilate in
-# seconds, so in make test they would all compile these objects at once.
-# There the others wait for the 8-bit pruner bench.
-UNIT_BUILDS   := $(foreach unit,pred rdo pruner,$(addprefix unit-build-$(unit)-,$(VARIANTS)))
-UNIT_RUNTIME  := $(if $(filter test test-unit coverage,$(MAKECMDGOALS)),unit-build-pruner-8b)
-$(filter-out $(UNIT_RUNTIME),$(UNIT_BUILDS)): | $(UNIT_RUNTIME)
+# -----------------------------------------------------------------------------
+# Verilator runtime objects
+# -----------------------------------------------------------------------------
+
+# Every bench links the same runtime objects, which the compiler cache serves
+# once one build has stored them. Benches built side by side would each
+# compile them, so a one-module bench with the same flags compiles them first.
+# Its class and delay pull in the randomization and timing objects.
+TB_RUNTIME := $(TB_BUILD)/runtime
+TB_BENCHES := $(addprefix tb-build-,$(VARIANTS)) \
+              $(foreach unit,pred rdo pruner,$(addprefix unit-build-$(unit)-,$(VARIANTS)))
+
+.PHONY: tb-runtime
+tb-runtime:
+	mkdir -p $(TB_RUNTIME)
+	printf '%s\n' 'module dy_tb_runtime;' '  class item;' '    rand int value;' '  endclass' \
+	  '  item entry = new;' '  initial begin' '    void'"'"'(entry.randomize());' '    #1 $$finish;' \
+	  '  end' 'endmodule' > $(TB_RUNTIME)/dy_tb_runtime.sv
+	$(VERILATOR) $(TB_FLAGS) --top-module dy_tb_runtime $(TB_RUNTIME)/dy_tb_runtime.sv \
+	  -Mdir $(TB_RUNTIME)/obj -o dy_tb_runtime
+
+$(TB_BENCHES): | tb-runtime
 
 test-unit: test-dct $(foreach unit,pred rdo pruner,$(addprefix test-unit-$(unit)-,$(VARIANTS)))
 
