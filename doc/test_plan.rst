@@ -801,10 +801,10 @@ files. The fast-path C++ is compiled at ``-O1``
 testbench took 2,201 CPU seconds to build at ``-Os`` from an empty cache, and
 one of its 3 MB evaluation files took 11.5 s at ``-O1`` and more than 185 s
 at ``-Os``, both measured on the loaded shared machine. The same file takes
-169 CPU seconds at ``-O2`` against 18 s at ``-O1``. Every bench waits for a
-one-module bench with the same flags (``make tb-runtime``), which stores the
-Verilator runtime objects in the compiler cache, so that benches built side
-by side do not each compile them. The model's self-check runs once, in the
+169 CPU seconds at ``-O2`` against 18 s at ``-O1``. When make builds more
+than one bench, every bench waits for a one-module bench with the same flags
+(``make tb-runtime``), which stores the Verilator runtime objects in the
+compiler cache, so that benches built side by side do not each compile them. The model's self-check runs once, in the
 run of ``make model-hevc`` that also writes the streams for ffmpeg, and
 ``make model-selftest`` runs it alone.
 

@@ -132,11 +132,13 @@ unit-build-pruner-%:
 
 # Every bench links the same runtime objects, which the compiler cache serves
 # once one build has stored them. Benches built side by side would each
-# compile them, so a one-module bench with the same flags compiles them first.
-# Its class and delay pull in the randomization and timing objects.
+# compile them, so when make builds more than one bench, a one-module bench
+# with the same flags compiles them first. Its class and delay pull in the
+# randomization and timing objects.
 TB_RUNTIME := $(TB_BUILD)/runtime
 TB_BENCHES := $(addprefix tb-build-,$(VARIANTS)) \
               $(foreach unit,pred rdo pruner,$(addprefix unit-build-$(unit)-,$(VARIANTS)))
+TB_MANY    := $(filter test test-% coverage,$(MAKECMDGOALS))$(word 2,$(filter $(TB_BENCHES),$(MAKECMDGOALS)))
 
 .PHONY: tb-runtime
 tb-runtime:
@@ -147,7 +149,7 @@ tb-runtime:
 	$(VERILATOR) $(TB_FLAGS) --top-module dy_tb_runtime $(TB_RUNTIME)/dy_tb_runtime.sv \
 	  -Mdir $(TB_RUNTIME)/obj -o dy_tb_runtime
 
-$(TB_BENCHES): | tb-runtime
+$(TB_BENCHES): | $(if $(TB_MANY),tb-runtime)
 
 test-unit: test-dct $(foreach unit,pred rdo pruner,$(addprefix test-unit-$(unit)-,$(VARIANTS)))
 
