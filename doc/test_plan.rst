@@ -868,9 +868,38 @@ Tests of the waived row M19    A waived survivor does not fail the run        ``
                                whether it is killed or survives, so its run
                                checks nothing in CI. Its four RDO unit tests
                                ran to the end every time.
-Proofs of proved rows whose    A proof of identical inputs has the same       ``make mutants-equiv``
-inputs are unchanged           result, so its rerun adds nothing.
+Proofs of proved rows whose    A proof of identical inputs or identical       ``make mutants-equiv``
+inputs or compared netlists    compared netlists has the same result, so its
+are unchanged                  rerun adds nothing.
 =============================  =============================================  ==========================
 
 ``make test-tb-long``, ``make test-rdcost``, ``make size-<module>`` and the
 synthesis targets were never part of CI.
+
+10.5 Cost of the Pieces
+-----------------------
+
+The following table gives the CPU seconds (user plus system) of the pieces
+of a CI run that were measured alone with ``/usr/bin/time``, on the shared
+8-core machine under a load average of about 24, with two compile threads
+and an empty compiler cache unless a row says otherwise.
+
+==========================================  ==========  ==========================================
+Piece                                       CPU s       Make target or command
+==========================================  ==========  ==========================================
+Verilator lint, 8-bit / 10-bit              90 / 91     ``make lint-verilator-8b``, ``-10b``
+slang lint, 8-bit / 10-bit                  10 / 13     ``make lint-slang-8b``, ``-10b``
+Yosys elaboration, 8-bit                    246         ``make elab-8b``
+8-bit top-level bench, one compiler input   995         ``make tb-build-8b TB_GROUPS=0``
+per file, runtime objects included
+(verilation 116 of it)
+8-bit top-level bench, 16 inputs and the    672         ``make tb-build-8b``
+runtime bench
+Predictor unit bench, runtime cached        132         ``make unit-build-pred-8b``
+Model self-check bench                      77          ``make model-selftest-build``
+Runtime objects of one bench                34          compiled without the cache
+Top-level tests, 8-bit (coverage build)     14 to 45    ``smoke``, ``tiles4``, ``reset_midway``,
+                                                        ``chain_nxn 73``, ``dr07_fire``
+Predictor unit list, 8-bit                  19          ``dv/unit/pred/tests.list``
+Proofs of M33, both variants                445         ``dv/mutants/equiv.sh M33``
+==========================================  ==========  ==========================================

@@ -341,5 +341,12 @@ suite are listed in `dv/tb/known_issues.list`, and the run counts them apart.
   copies that miss the compiler cache, the runtime objects compiled once)
   were estimated to save about 1,000 CPU seconds, and the three new rows to
   add about 330 (M36 on a copy of its own). Its closing line counts the two
-  listed `chain_nxn` runs as failed, and the run passes.
+  listed `chain_nxn` runs as failed, and the run passes. Since then a
+  top-level bench joins its C++ into 16 compiler inputs, which cut a cold
+  8-bit build from 995 to 672 CPU seconds (`make tb-build-8b`, measured alone
+  on the loaded machine), and a proof whose compared netlists are unchanged
+  is not run again (the two M33 proofs take about 440 CPU seconds). The whole
+  run was not repeated, so it is not known to meet either limit. The test
+  lists and the proofs of changed netlists remain the largest pieces
+  (test plan section 10.5).
 - Release 1.0 is not made, because timing and layout are not closed.
