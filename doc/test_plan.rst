@@ -795,8 +795,8 @@ the compiler inputs that its line changes. Each compile first loads a
 precompiled header of over 100 MB, which costs about 1.2 CPU seconds, so
 Verilator joins the files of a top-level bench into 16 inputs of about equal
 size for each path (``TB_GROUPS``), and a file larger than that share stays
-on its own. The unit benches are too small for Verilator to join their
-files. The fast-path C++ is compiled at ``-O1``
+on its own. Verilator does not join the files of the predictor and RDO unit
+benches. The fast-path C++ is compiled at ``-O1``
 (``TB_OPT_FAST``) rather than Verilator's default ``-Os``. The 8-bit
 testbench took 2,201 CPU seconds to build at ``-Os`` from an empty cache, and
 one of its 3 MB evaluation files took 11.5 s at ``-O1`` and more than 185 s
@@ -896,10 +896,15 @@ per file, runtime objects included
 8-bit top-level bench, 16 inputs and the    672         ``make tb-build-8b``
 runtime bench
 Predictor unit bench, runtime cached        132         ``make unit-build-pred-8b``
+RDO unit bench, runtime cached, one         449         ``make unit-build-rdo-8b TB_JOBS=1``
+compile thread (verilation 74 of it)
 Model self-check bench                      77          ``make model-selftest-build``
 Runtime objects of one bench                34          compiled without the cache
 Top-level tests, 8-bit (coverage build)     14 to 45    ``smoke``, ``tiles4``, ``reset_midway``,
                                                         ``chain_nxn 73``, ``dr07_fire``
 Predictor unit list, 8-bit                  19          ``dv/unit/pred/tests.list``
-Proofs of M33, both variants                445         ``dv/mutants/equiv.sh M33``
+Proofs of M33, both variants, with the       584         ``EQUIV_RECORD=1 dv/mutants/equiv.sh M33``
+netlist reads
+Proofs of M30, both lanes and variants,      461         ``EQUIV_RECORD=1 dv/mutants/equiv.sh M30``
+with the netlist reads
 ==========================================  ==========  ==========================================

@@ -345,7 +345,7 @@ suite are listed in `dv/tb/known_issues.list`, and the run counts them apart.
   top-level bench joins its C++ into 16 compiler inputs, which cut a cold
   8-bit build from 995 to 672 CPU seconds (`make tb-build-8b`, measured alone
   on the loaded machine), and a proof whose compared netlists are unchanged
-  is not run again (the two M33 proofs take about 440 CPU seconds). The whole
+  is not run again (the proofs of M30 and M33 took 1,045 CPU seconds). The whole
   run was not repeated, so it is not known to meet either limit. The test
   lists and the proofs of changed netlists remain the largest pieces
   (test plan section 10.5).
