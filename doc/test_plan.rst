@@ -903,8 +903,8 @@ Runtime objects of one bench                34          compiled without the cac
 Top-level tests, 8-bit (coverage build)     14 to 45    ``smoke``, ``tiles4``, ``reset_midway``,
                                                         ``chain_nxn 73``, ``dr07_fire``
 Predictor unit list, 8-bit                  19          ``dv/unit/pred/tests.list``
-Proofs of M33, both variants, with the      584          ``EQUIV_RECORD=1 dv/mutants/equiv.sh M33``
+Proofs of M33, both variants, with the      584         ``EQUIV_RECORD=1 dv/mutants/equiv.sh M33``
 netlist reads
-Proofs of M30, both lanes and variants,     461          ``EQUIV_RECORD=1 dv/mutants/equiv.sh M30``
+Proofs of M30, both lanes and variants,     461         ``EQUIV_RECORD=1 dv/mutants/equiv.sh M30``
 with the netlist reads
 ==========================================  ==========  ==========================================
