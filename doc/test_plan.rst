@@ -833,17 +833,23 @@ mutants   ``make mutants`` with the waived row's      nothing, after test
 ========  ==========================================  ===================================
 
 Every testbench is built once, with line coverage, and the test lists and
-``make coverage`` use that build. The generated C++ of every bench is
-compiled file by file (``--output-groups 0``) into the compiler cache under
-``build/ccache``, so a mutant copy recompiles only the files that its line
-changes. The fast-path C++ is compiled at ``-O1`` (``TB_OPT_FAST``) rather
-than Verilator's default ``-Os``. The 8-bit testbench took 2,201 CPU seconds
-to build at ``-Os`` from an empty cache, and one of its 3 MB evaluation files
-took 11.5 s at ``-O1`` and more than 185 s at ``-Os``, both measured on the
-loaded shared machine. In ``make test`` the unit benches wait for the 8-bit
-pruner bench, which stores the Verilator runtime objects in the compiler
-cache. The model's self-check runs once, in the run
-of ``make model-hevc`` that also writes the streams for ffmpeg, and
+``make coverage`` use that build. The generated C++ of every bench goes into
+the compiler cache under ``build/ccache``, so a mutant copy recompiles only
+the compiler inputs that its line changes. Each compile first loads a
+precompiled header of over 100 MB, which costs about 1.2 CPU seconds, so
+Verilator joins the files of a top-level bench into 16 inputs of about equal
+size for each path (``TB_GROUPS``), and a file larger than that share stays
+on its own. Verilator does not join the files of the predictor and RDO unit
+benches. The fast-path C++ is compiled at ``-O1``
+(``TB_OPT_FAST``) rather than Verilator's default ``-Os``. The 8-bit
+testbench took 2,201 CPU seconds to build at ``-Os`` from an empty cache, and
+one of its 3 MB evaluation files took 11.5 s at ``-O1`` and more than 185 s
+at ``-Os``, both measured on the loaded shared machine. The same file takes
+169 CPU seconds at ``-O2`` against 18 s at ``-O1``. When make builds more
+than one bench, every bench waits for a one-module bench with the same flags
+(``make tb-runtime``), which stores the Verilator runtime objects in the
+compiler cache, so that benches built side by side do not each compile them. The model's self-check runs once, in the
+run of ``make model-hevc`` that also writes the streams for ffmpeg, and
 ``make model-selftest`` runs it alone.
 
 10.2 Random Initial State
@@ -888,8 +894,10 @@ without optimization. The details are in ``dv/mutants/README.rst``.
 A proved row runs its eqy proof in CI unless ``dv/mutants/equiv/proved.list``
 holds a passing result of the same proof with the same digest of its inputs,
 which are the proof file, the table row and every design file that the proof
-reads. The digest changes with any change of those files, and the proof then
-runs again in CI.
+reads. When that digest differs, the gold and gate netlists are read and a
+second digest, of the proof file and both netlists without source locations,
+is compared with the recorded one. A proof runs again in CI only when the
+compared netlists or the proof file have changed.
 
 10.4 Checks Outside CI
 ----------------------
@@ -904,9 +912,43 @@ Tests of the waived row M19    A waived survivor does not fail the run        ``
                                whether it is killed or survives, so its run
                                checks nothing in CI. Its four RDO unit tests
                                ran to the end every time.
-Proofs of proved rows whose    A proof of identical inputs has the same       ``make mutants-equiv``
-inputs are unchanged           result, so its rerun adds nothing.
+Proofs of proved rows whose    A proof of identical inputs or identical       ``make mutants-equiv``
+inputs or compared netlists    compared netlists has the same result, so its
+are unchanged                  rerun adds nothing.
 =============================  =============================================  ==========================
 
 ``make test-tb-long``, ``make test-rdcost``, ``make size-<module>`` and the
 synthesis targets were never part of CI.
+
+10.5 Cost of the Pieces
+-----------------------
+
+The following table gives the CPU seconds (user plus system) of the pieces
+of a CI run that were measured alone with ``/usr/bin/time``, on the shared
+8-core machine under a load average of about 24, with two compile threads
+and an empty compiler cache unless a row says otherwise.
+
+==========================================  ==========  ==========================================
+Piece                                       CPU s       Make target or command
+==========================================  ==========  ==========================================
+Verilator lint, 8-bit / 10-bit              90 / 91     ``make lint-verilator-8b``, ``-10b``
+slang lint, 8-bit / 10-bit                  10 / 13     ``make lint-slang-8b``, ``-10b``
+Yosys elaboration, 8-bit                    246         ``make elab-8b``
+8-bit top-level bench, one compiler input   995         ``make tb-build-8b TB_GROUPS=0``
+per file, runtime objects included
+(verilation 116 of it)
+8-bit top-level bench, 16 inputs and the    672         ``make tb-build-8b``
+runtime bench
+Predictor unit bench, runtime cached        132         ``make unit-build-pred-8b``
+RDO unit bench, runtime cached, one         449         ``make unit-build-rdo-8b TB_JOBS=1``
+compile thread (verilation 74 of it)
+Model self-check bench                      77          ``make model-selftest-build``
+Runtime objects of one bench                34          compiled without the cache
+Top-level tests, 8-bit (coverage build)     14 to 45    ``smoke``, ``tiles4``, ``reset_midway``,
+                                                        ``chain_nxn 73``, ``dr07_fire``
+Predictor unit list, 8-bit                  19          ``dv/unit/pred/tests.list``
+Proofs of M33, both variants, with the      584         ``EQUIV_RECORD=1 dv/mutants/equiv.sh M33``
+netlist reads
+Proofs of M30, both lanes and variants,     461         ``EQUIV_RECORD=1 dv/mutants/equiv.sh M30``
+with the netlist reads
+==========================================  ==========  ==========================================
