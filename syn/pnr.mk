@@ -88,15 +88,32 @@ reset-check-%:
 # NETLIST_VFLAGS adds Verilator options. The fetch builds alone
 # (NETLIST_UNITS=dy_fetch), because Verilator needs more than 3 GB for its
 # netlist together with the three units of the default.
+#
+# The sequential cells come from syn/models/cells, because Verilator runs
+# the platform's table primitives with blocking updates, and a flop then
+# captures the new output of a flop that it follows (make test-cell-models
+# compares the two sets in Icarus). NETLIST_SEQ_CELLS can be set to the
+# platform's file to show the difference.
+#
+# A unit of NETLIST_BESIDE (one of NETLIST_UNITS) runs beside its RTL
+# instead: the RTL drives the ports, the netlist gets the same inputs, and
+# the test fails if an output of the two differs in any cycle out of reset.
+# Its inputs and RTL outputs of every cycle are written to
+# NETLIST_BUILD/UNIT_trace.txt, from which make netlist-replay-UNIT runs the
+# netlist alone in Icarus.
 NETLIST_UNITS  ?= dy_sched dy_regs dy_packer
+NETLIST_BESIDE ?=
 NETLIST_DIR    ?= $(BUILD)/synth
 NETLIST_FILE   ?= 1_2_yosys.v
 NETLIST_TESTS  ?= syn/tb/netlist_tests.list
 NETLIST_MEMORY ?= 3000000
 NETLIST_VFLAGS ?=
 NETLIST_BUILD  ?= $(BUILD)/netlist
-NETLIST_CELLS   = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*RVT*.v) \
-                  $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v)
+NETLIST_CELLS   = $(filter-out %/asap7sc7p5t_SEQ_RVT_TT_220101.v, \
+                    $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*RVT*.v)) \
+                  $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v) \
+                  $(NETLIST_SEQ_CELLS)
+NETLIST_SEQ_CELLS = syn/models/cells/asap7sc7p5t_seq.v
 netlist_of      = $(NETLIST_DIR)/$(1)/results/asap7/$(1)/base/$(NETLIST_FILE)
 netlist_usage   = awk -F': ' '/Elapsed/ { t = $$2 } /Maximum resident/ { m = $$2 } \
                     END { printf "test-netlist: $(1) %s, largest process %s kB\n", t, m }' \
@@ -109,6 +126,9 @@ test-netlist: TB_JOBS = 2
 test-netlist:
 	@test -n "$(FLOW_HOME)" || { echo "test-netlist: FAIL, FLOW_HOME is not set"; exit 1; }
 	@test -n "$(word 6,$(NETLIST_CELLS))" || { echo "test-netlist: FAIL, no ASAP7 cell models"; exit 1; }
+	@test -s "$(NETLIST_SEQ_CELLS)" || { echo "test-netlist: FAIL, no sequential cell models $(NETLIST_SEQ_CELLS)"; exit 1; }
+	@test -z "$(filter-out $(NETLIST_UNITS),$(NETLIST_BESIDE))" || \
+	  { echo "test-netlist: FAIL, NETLIST_BESIDE must be a subset of NETLIST_UNITS"; exit 1; }
 	@for unit in $(NETLIST_UNITS); do \
 	  test -s $(call netlist_of,$$unit) || { echo "test-netlist: FAIL, no netlist $(call netlist_of,$$unit)"; exit 1; }; \
 	done
@@ -120,8 +140,13 @@ test-netlist:
 	  test -n "$$rtl" || { echo "test-netlist: FAIL, $$unit is not in rtl/dy_imd_10b.f"; exit 1; }; \
 	  $(PYTHON) syn/netlist_rename.py $(call netlist_of,$$unit) $(NETLIST_BUILD)/src/$${unit}_netlist.v \
 	    $${unit}__ $$unit=$${unit}_netlist || exit 1; \
-	  $(PYTHON) syn/netlist_wrap.py $$rtl $(NETLIST_BUILD)/src/$${unit}_netlist.v $$unit \
-	    $(NETLIST_BUILD)/src/$$unit.sv || exit 1; \
+	  case " $(NETLIST_BESIDE) " in \
+	    *" $$unit "*) mkdir -p $(NETLIST_BUILD)/replay_$$unit; \
+	      beside="--beside"; replay=$(NETLIST_BUILD)/replay_$$unit/dy_netlist_replay_ports.svh ;; \
+	    *) beside=""; replay="" ;; \
+	  esac; \
+	  $(PYTHON) syn/netlist_wrap.py $$beside $$rtl $(NETLIST_BUILD)/src/$${unit}_netlist.v $$unit \
+	    $(NETLIST_BUILD)/src/$$unit.sv $$replay || exit 1; \
 	done
 
 # File list with the wrappers in place of the units' RTL
@@ -145,7 +170,58 @@ test-netlist:
 	  > $(NETLIST_BUILD)/compile.log 2>&1 || \
 	  { tail -20 $(NETLIST_BUILD)/compile.log; echo "test-netlist: FAIL, C++ compile error or memory limit"; exit 1; }
 	@$(call netlist_usage,C++ compile,compile)
-	ulimit -v $(NETLIST_MEMORY) && /usr/bin/time -v -o $(NETLIST_BUILD)/run_time.txt \
+	ulimit -v $(NETLIST_MEMORY) && TEST_ARGS="$(TEST_ARGS) $(foreach unit,$(NETLIST_BESIDE), \
+	  +$(unit)_trace=$(NETLIST_BUILD)/$(unit)_trace.txt)" /usr/bin/time -v -o $(NETLIST_BUILD)/run_time.txt \
 	  $(TB_RUN) $(NETLIST_BUILD)/tb/dy_tb_netlist $(NETLIST_TESTS) $(NETLIST_BUILD)/logs $(TB_KNOWN)
 	@$(call netlist_usage,tests,run)
-	@echo "test-netlist: netlists of $(NETLIST_UNITS) from $(NETLIST_DIR)"
+
+# Each beside unit must report its comparison with no mismatch in every log
+	@status=0; for unit in $(NETLIST_BESIDE); do for log in $(NETLIST_BUILD)/logs/*.log; do \
+	  grep -h "^$$unit beside: .*\(differs\|output mismatches\)" $$log; \
+	  grep -q "^$$unit beside: 0 output mismatches" $$log || \
+	    { echo "test-netlist: FAIL, $$unit netlist differs from its RTL or did not report ($$log)"; status=1; }; \
+	done; done; exit $$status
+	@echo "test-netlist: netlists of $(NETLIST_UNITS) from $(NETLIST_DIR)$(if $(NETLIST_BESIDE), (beside the RTL: $(NETLIST_BESIDE)))"
+
+# =============================================================================
+# Netlist replay in Icarus
+# =============================================================================
+
+# The trace of a beside unit is replayed on its netlist in Icarus, with the
+# ASAP7 cell models of the platform in place of Verilator's evaluation of
+# them. NETLIST_REPLAY_CYCLES stops the replay early (0 is the whole trace).
+NETLIST_REPLAY_CYCLES ?= 0
+
+netlist-replay-%:
+	@test -n "$(RESET_CELLS)" || { echo "netlist-replay-$*: FAIL, no ASAP7 cell models"; exit 1; }
+	@test -s $(NETLIST_BUILD)/$*_trace.txt && test -s $(NETLIST_BUILD)/replay_$*/dy_netlist_replay_ports.svh || \
+	  { echo "netlist-replay-$*: FAIL, no trace, run make test-netlist NETLIST_BESIDE=$* first"; exit 1; }
+	iverilog -g2012 -o $(NETLIST_BUILD)/replay_$*/sim -s dy_netlist_replay_tb -I $(NETLIST_BUILD)/replay_$* \
+	  syn/tb/dy_netlist_replay_tb.sv $(NETLIST_BUILD)/src/$*_netlist.v $(RESET_CELLS) syn/models/*.sv \
+	  > $(NETLIST_BUILD)/replay_$*/build.log 2>&1 || \
+	  { tail -20 $(NETLIST_BUILD)/replay_$*/build.log; echo "netlist-replay-$*: FAIL, netlist does not compile"; exit 1; }
+	vvp -n $(NETLIST_BUILD)/replay_$*/sim +trace=$(NETLIST_BUILD)/$*_trace.txt \
+	  +cycles=$(NETLIST_REPLAY_CYCLES) | tee $(NETLIST_BUILD)/replay_$*/sim.log
+	@grep -q "replay: PASS" $(NETLIST_BUILD)/replay_$*/sim.log
+
+# =============================================================================
+# Sequential cell models
+# =============================================================================
+
+# The models of syn/models/cells, renamed with the prefix nba_, run beside
+# the platform's sequential cells in Icarus on random inputs, and every
+# output must match at every nanosecond.
+CELLS_BUILD := $(BUILD)/cells
+
+.PHONY: test-cell-models
+
+test-cell-models:
+	@test -s "$(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_SEQ_RVT_TT_220101.v" || \
+	  { echo "test-cell-models: FAIL, no ASAP7 sequential cell models"; exit 1; }
+	rm -rf $(CELLS_BUILD) && mkdir -p $(CELLS_BUILD)
+	sed 's/^module \([A-Za-z0-9]*_ASAP7_75t_R\)/module nba_\1/' $(NETLIST_SEQ_CELLS) > $(CELLS_BUILD)/nba.v
+	iverilog -g2012 -o $(CELLS_BUILD)/sim -s dy_cell_models_tb syn/tb/dy_cell_models_tb.sv $(CELLS_BUILD)/nba.v \
+	  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_SEQ_RVT_TT_220101.v > $(CELLS_BUILD)/build.log 2>&1 || \
+	  { tail -20 $(CELLS_BUILD)/build.log; echo "test-cell-models: FAIL, models do not compile"; exit 1; }
+	vvp -n $(CELLS_BUILD)/sim | tee $(CELLS_BUILD)/sim.log
+	@grep -q "cell models: PASS" $(CELLS_BUILD)/sim.log
