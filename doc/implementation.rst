@@ -175,21 +175,68 @@ Total power                     ``reports/.../6_finish.rpt``, per corner
 ``make pnr`` lays out the units of ``PNR_UNITS`` one after the other and
 summarizes them. It is run outside CI.
 
-5 Netlist reset check
-=====================
+5 Netlist checks
+================
 
-``make reset-check-<unit>`` simulates the synthesized netlist of a layout
-run in Icarus with the ASAP7 cell models of the platform and the macro
+5.1 Reset check
+---------------
+
+``make reset-check-<run>`` simulates the synthesized netlist of a unit or
+part in Icarus with the ASAP7 cell models of the platform and the macro
 models of ``syn/models``. Every flop and every input starts at X, the
-unit's control inputs (valid, start, ready and the like) are held low, and
-reset is asserted for eight cycles. Every listed control output must then be
-0 or 1 on each of the 32 cycles after reset. ``syn/reset_ports.py`` writes the
-port hookup of the netlist for ``syn/tb/dy_reset_check_tb.sv``, and the
-lists of control ports are in ``syn/pnr.mk``.
+control inputs (valid, start, ready and the like) are held low, and reset is
+asserted for eight cycles. Every listed control output must then be 0 or 1
+on each of the 32 cycles after reset. ``PNR_DIR`` names the folder of the
+flow runs (``build/pnr`` by default, ``build/synth`` for synthesis runs),
+and a part run is found under the name of its module. ``syn/reset_ports.py``
+writes the port hookup of the netlist for ``syn/tb/dy_reset_check_tb.sv``,
+and the lists of control ports are in ``syn/pnr.mk``. A part run with black
+boxes cannot be loaded, and the reference slot of the neighbor manager has
+no reset and no control port, so neither has a reset check.
 
 Icarus ignores the ``ifnone`` edge-sensitive paths of the sequential cell
 models with a warning. They are delays only, and the check does not depend
 on timing.
+
+5.2 Top-level test on unit netlists
+-----------------------------------
+
+``make test-netlist`` builds the top-level testbench of ``dy_imd_10b`` with
+the units of ``NETLIST_UNITS`` replaced by their synthesized netlists
+(``NETLIST_DIR``, ``build/synth`` by default) and runs ``smoke 1``
+bit-exact against the model. Each netlist is renamed and wrapped in a module
+with the unit's name, parameters and ports (``syn/netlist_wrap.py``), and
+the wrapper stops the simulation if the parent passes other parameters than
+those synthesized. The product RTL is not changed.
+
+The combinational cells come from the platform's models. The sequential
+cells come from ``syn/models/cells/asap7sc7p5t_seq.v`` instead, because
+Verilator 5.052 runs the table primitives of the platform's sequential
+models as blocking updates inside one process per clock. A flop whose D
+pin is wired through buffers or inverters to another flop's output can
+then capture that flop's new value at the same edge. The replacement
+models have the same functions, written as flops and latches with
+non-blocking updates. ``make test-cell-models`` runs each of the 33 cells
+beside the platform's model in Icarus on random inputs and compares the
+outputs every nanosecond. The models do not cover the release of one
+asynchronous input of ``DFFASRHQNx1`` while the other is still asserted,
+because synthesis ties ``SETN`` high. ``NETLIST_SEQ_CELLS`` selects the
+platform's file again to show the fault.
+
+5.3 Netlist beside its RTL
+--------------------------
+
+A unit of ``NETLIST_BESIDE`` (which must also be in ``NETLIST_UNITS``) runs
+beside its RTL instead of in its place. The RTL drives the ports, the
+netlist receives the same inputs, and every output of the two is compared
+at each falling clock edge out of reset. The test fails on any difference,
+and each differing port is reported with its count and first cycle. The
+inputs and RTL outputs of every cycle are written to
+``build/netlist/<unit>_trace.txt``, and ``make netlist-replay-<unit>``
+replays that trace on the netlist alone in Icarus with the platform's cell
+models, comparing every known output bit. Outputs that Icarus leaves at X
+are counted apart, because the data outputs of flops without reset are X
+until first written.
 
 6 Results
 =========

@@ -56,22 +56,45 @@ reset_check_dy_fetch  = axi_req_o[1:0] ctu_valid_o prune_claim_valid_o prune_wr_
 reset_zero_dy_pruner  = start_i claim_valid_i wr_valid_i filled_i ctu_done_i rd_valid_i
 reset_check_dy_pruner = claim_ready_o ctu_ready_o
 
+# Parts of the larger units (make synth-<part>) with their control ports. A
+# part run names its netlist folder after its module (synth_module_<part>).
+# The neighbor manager's reference slot has no reset and no control port,
+# so it has no reset check.
+reset_zero_dy_qt_tile   = start_i ctu_valid_i orig_region_ready_i orig_next_ready_i open_ready_i \
+                          open_done_i commit_ready_i pass_grant_i pass_done_valid_i rmd_valid_i \
+                          rdo_req_ready_i rdo_data_valid_i rdo_rsp_valid_i out_ready_i free_valid_i \
+                          rd_valid_i
+reset_check_dy_qt_tile  = ctu_release_o orig_region_release_o ctu_start_o open_valid_o commit_valid_o \
+                          pass_valid_o rdo_req_valid_o out_valid_o
+reset_zero_dy_rdo_fast  = req_valid_i shared_busy_i beat_taken_i rsp_taken_i
+reset_check_dy_rdo_fast = req_ready_o pending_o issue_o data_valid_o rsp_valid_o
+reset_zero_dy_rdo_quant = valid_i
+reset_check_dy_rdo_quant = level_valid_o dequant_valid_o
+reset_zero_dy_rdo_load_small  = start_i
+reset_check_dy_rdo_load_small = ready_o pred_re_o orig_req_valid_o t1_we_o t1_done_o side_we_o
+reset_zero_dy_rdo_col_small   = start_i
+reset_check_dy_rdo_col_small  = ready_o t1_re_o t1_free_o coef_we_o t2_we_o t2_done_o rate_valid_o
+
+RESET_BUILD   := $(BUILD)/reset
+reset_module   = $(or $(synth_module_$(1)),$(1))
+reset_netlist  = $(PNR_DIR)/$(1)/results/asap7/$(call reset_module,$(1))/base/$(RESET_NETLIST)
+
 reset-check: $(addprefix reset-check-,$(PNR_UNITS))
 
 reset-check-%:
-	@test -n "$(reset_check_$*)" || { echo "reset-check-$*: no control outputs listed"; exit 1; }
-	@test -n "$(RESET_CELLS)" || { echo "reset-check-$*: no ASAP7 cell models"; exit 1; }
-	@test -s $(PNR_DIR)/$*/results/asap7/$*/base/$(RESET_NETLIST) || \
-	  { echo "reset-check-$*: no netlist, run make pnr-$* first"; exit 1; }
-	rm -rf $(PNR_DIR)/$*/reset && mkdir -p $(PNR_DIR)/$*/reset
-	$(PYTHON) syn/reset_ports.py $(PNR_DIR)/$*/results/asap7/$*/base/$(RESET_NETLIST) $* \
-	  $(PNR_DIR)/$*/reset/dy_reset_check_ports.svh "$(reset_zero_$*)" "$(reset_check_$*)"
-	iverilog -g2012 -o $(PNR_DIR)/$*/reset/sim -s dy_reset_check_tb -I $(PNR_DIR)/$*/reset \
-	  syn/tb/dy_reset_check_tb.sv $(PNR_DIR)/$*/results/asap7/$*/base/$(RESET_NETLIST) \
-	  $(RESET_CELLS) syn/models/*.sv > $(PNR_DIR)/$*/reset/build.log 2>&1 || \
-	  { tail -20 $(PNR_DIR)/$*/reset/build.log; echo "reset-check-$*: FAIL, netlist does not compile"; exit 1; }
-	vvp -n $(PNR_DIR)/$*/reset/sim | tee $(PNR_DIR)/$*/reset/sim.log
-	@grep -q "reset check: PASS" $(PNR_DIR)/$*/reset/sim.log
+	@test -n "$(reset_check_$*)" || { echo "reset-check-$*: FAIL, no control outputs listed"; exit 1; }
+	@test -n "$(RESET_CELLS)" || { echo "reset-check-$*: FAIL, no ASAP7 cell models"; exit 1; }
+	@test -s $(call reset_netlist,$*) || \
+	  { echo "reset-check-$*: FAIL, no netlist $(call reset_netlist,$*)"; exit 1; }
+	rm -rf $(RESET_BUILD)/$* && mkdir -p $(RESET_BUILD)/$*
+	$(PYTHON) syn/reset_ports.py $(call reset_netlist,$*) $(call reset_module,$*) \
+	  $(RESET_BUILD)/$*/dy_reset_check_ports.svh "$(reset_zero_$*)" "$(reset_check_$*)"
+	iverilog -g2012 -o $(RESET_BUILD)/$*/sim -s dy_reset_check_tb -I $(RESET_BUILD)/$* \
+	  syn/tb/dy_reset_check_tb.sv $(call reset_netlist,$*) \
+	  $(RESET_CELLS) syn/models/*.sv > $(RESET_BUILD)/$*/build.log 2>&1 || \
+	  { tail -20 $(RESET_BUILD)/$*/build.log; echo "reset-check-$*: FAIL, netlist does not compile"; exit 1; }
+	vvp -n $(RESET_BUILD)/$*/sim | tee $(RESET_BUILD)/$*/sim.log
+	@grep -q "reset check: PASS" $(RESET_BUILD)/$*/sim.log
 
 # =============================================================================
 # Top-level test on unit netlists
@@ -210,11 +233,14 @@ netlist-replay-%:
 
 # The models of syn/models/cells, renamed with the prefix nba_, run beside
 # the platform's sequential cells in Icarus on random inputs, and every
-# output must match at every nanosecond.
+# output must match at every nanosecond. Then shift registers of the cells
+# of NETLIST_SEQ_CELLS must match an RTL shift register in Verilator, which
+# the platform's models fail.
 CELLS_BUILD := $(BUILD)/cells
 
 .PHONY: test-cell-models
 
+test-cell-models: TB_JOBS = 2
 test-cell-models:
 	@test -s "$(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_SEQ_RVT_TT_220101.v" || \
 	  { echo "test-cell-models: FAIL, no ASAP7 sequential cell models"; exit 1; }
@@ -225,3 +251,9 @@ test-cell-models:
 	  { tail -20 $(CELLS_BUILD)/build.log; echo "test-cell-models: FAIL, models do not compile"; exit 1; }
 	vvp -n $(CELLS_BUILD)/sim | tee $(CELLS_BUILD)/sim.log
 	@grep -q "cell models: PASS" $(CELLS_BUILD)/sim.log
+	$(VERILATOR) --binary --timing -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN -j $(TB_JOBS) \
+	  --top-module dy_cell_shift_tb syn/tb/dy_cell_shift_tb.sv $(NETLIST_SEQ_CELLS) \
+	  -Mdir $(CELLS_BUILD)/shift -o sim > $(CELLS_BUILD)/shift.log 2>&1 || \
+	  { tail -20 $(CELLS_BUILD)/shift.log; echo "test-cell-models: FAIL, Verilator error"; exit 1; }
+	$(CELLS_BUILD)/shift/sim | tee $(CELLS_BUILD)/shift_sim.log
+	@grep -q "cell shift: PASS" $(CELLS_BUILD)/shift_sim.log

@@ -2,12 +2,12 @@
 // asap7sc7p5t_seq.v : ASAP7 sequential cells with non-blocking updates
 // =============================================================================
 
-// Verilator 5.052 runs the table primitives of the platform's sequential
-// models as blocking updates in one process per clock, so a flop whose D
-// is another flop's output can capture that flop's new value in the same
+// The table primitives of the platform's sequential models run as blocking
+// updates in one process per clock under Verilator 5.052, so a flop whose D
+// is another flop's output can capture that flop's new value at the same
 // edge. These models give the same functions with non-blocking updates and
-// replace the platform's sequential file in Verilator builds only. The
-// Icarus checks keep the platform's models, which carry the X semantics.
+// replace the platform's file in Verilator builds only. The Icarus checks
+// keep the platform's models, which carry the X semantics.
 
 module DFFHQNx1_ASAP7_75t_R (
     output logic QN,
