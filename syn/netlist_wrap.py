@@ -153,7 +153,7 @@ def beside_body(unit, header, rtl_ports, netlist_ports):
     lines.append("    if (rst_ni) begin")
     for index, name in enumerate(outputs):
         lines.append("      if (netlist_%s != %s) begin" % (name, name))
-        lines.append("        if (beside_mismatches < 40) begin")
+        lines.append("        if (port_mismatches[%d] < 3) begin" % index)
         lines.append('          $display("%s beside: cycle %%0d, %s rtl %%h netlist %%h", beside_cycle, %s,'
                      % (unit, name.ljust(width), name))
         lines.append("                   netlist_%s);" % name)
