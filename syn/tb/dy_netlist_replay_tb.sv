@@ -33,6 +33,7 @@ module dy_netlist_replay_tb;
   int          trace_file;
   int          fields;
   string       trace_name;
+  string       line;
 
   initial begin
     in_vector = '0;
@@ -43,8 +44,15 @@ module dy_netlist_replay_tb;
 
     while (!$feof(trace_file) && (limit == 0 || cycle < limit)) begin
       @(negedge clk_i);
-      fields = $fscanf(trace_file, "%h %h\n", in_vector, expected);
-      if (fields != 2) break;
+      if ($fgets(line, trace_file) == 0) break;
+
+      // A run stopped at its time limit leaves a last line without its end
+      if (line.len() == 0 || line[line.len()-1] != "\n") begin
+        $display("replay: last trace line is incomplete and is skipped");
+        break;
+      end
+      fields = $sscanf(line, "%h %h", in_vector, expected);
+      if (fields != 2) $fatal(1, "replay: cannot parse trace line %0d", cycle);
       #1;
       if (rst_ni === 1'b1) compare_outputs(cycle, shown);
       cycle++;
