@@ -328,35 +328,66 @@ BC       +687.5           0.0           +44.7           0.0           9.40e-04
 6.3 Netlist checks
 ------------------
 
-The following table gives ``make reset-check-<unit>`` on the netlists of
-``make synth-<unit>`` (``PNR_DIR=build/synth``), every flop and input from X
-in Icarus.
+The following table gives ``make reset-check-<run>`` on the netlists of
+``make synth-<run>`` (``PNR_DIR=build/synth``), every flop and input from X
+in Icarus. The unit netlists were made on this tree. The part netlists
+came from synthesis runs of the same RTL files outside this tree's build
+folder, so their tree is not recorded.
 
-=============  ==============  ======
-Unit           Control bits    Result
-=============  ==============  ======
-``dy_sched``   21              pass
-``dy_regs``    3,100           pass
-``dy_packer``  34              pass
-``dy_fetch``   20              pass
-``dy_pruner``  5               pass
-=============  ==============  ======
+=======================  ==============  ======  ===================
+Run                      Control bits    Result  Icarus peak (MB)
+=======================  ==============  ======  ===================
+``dy_sched``             21              pass
+``dy_regs``              3,100           pass
+``dy_packer``            34              pass
+``dy_fetch``             20              pass    704
+``dy_pruner``            5               pass    1,163
+``dy_rdo_load_small``    6               pass    555
+``dy_rdo_quant``         2               pass    684
+=======================  ==============  ======  ===================
 
-``make test-netlist`` builds the top-level testbench of ``dy_imd_10b`` with
-the units of ``NETLIST_UNITS`` replaced by their synthesized netlists
-(``NETLIST_DIR``, ``build/synth`` by default), the ASAP7 cell models and the
-macro models of ``syn/models``, and runs ``smoke 1``. Each netlist is
-renamed and wrapped in a module with the unit's name, parameters and ports
-(``syn/netlist_wrap.py``), and the wrapper stops the simulation if the parent
-passes other parameters than those synthesized. The product RTL is not
-changed. With ``dy_sched``, ``dy_regs`` and ``dy_packer`` as netlists,
-``smoke 1`` passed, 5,499 beats compared with none differing, in 34,945
-cycles, the same count as with RTL. A copy of the ``dy_sched`` netlist with
-one inverter replaced by a buffer failed in 2 s on ``a_pass_stable``, so the
-run exercises the netlist. The other units stayed RTL. The fetch's netlist
-alone fails (section 6.6), the pruner's was not tried, and the four
-largest units have no whole netlist. Verilator needed 2.3 GB for the
-fetch's netlist alone and stopped at 3 GB with all four small units.
+The part runs ``dy_qt_tile``, ``dy_rdo_fast`` and ``dy_rdo_col_small``
+(150,000 to 180,000 cells) were not checked for the time available, and
+the own-logic runs with black boxes cannot be loaded (section 5.1).
+
+The following table gives ``make test-netlist`` with the sequential cell
+models of section 5.2, each run on ``smoke 1`` of the 10-bit top with the
+listed units as netlists and every other unit as RTL, built with
+``TB_OPT=-O0``.
+
+=================================  =========  ==========  =========  ========  ===============================
+``NETLIST_UNITS``                  Cells      Verilator   C++        Test      Result
+=================================  =========  ==========  =========  ========  ===============================
+``dy_sched dy_regs dy_packer``     109,670    15.6 min,   9.9 min,   237 s     pass, 5,499 beats compared,
+``dy_fetch``                                  2.6 GB      0.6 GB               none differing, 35,440 cycles
+=================================  =========  ==========  =========  ========  ===============================
+
+With the platform's sequential models (``NETLIST_SEQ_CELLS``) the fetch's
+netlist fails ``smoke 1`` on the predictor's assertion ``a_md_answer``. The
+fault is in the simulation of the cells, not in the netlist. The low two
+bits of the fetch's write address register (``u_r.wr_addr_o``,
+``DFFASRHQNx1``) take their D pins from the two low bits of the word
+counter ``u_r.out_idx_q`` through buffers only. In the C++ that Verilator
+5.052 generates, one process writes both flops' states at the clock edge
+with blocking updates, and the address flops read the counter's state
+after it has been updated. ``prune_wr_addr_o`` therefore leads by one word
+within each group of four (RTL 0, 1, 2, 3, netlist 1, 2, 3, 0), from the
+first pruner-store write at cycle 632. ``make test-cell-models`` shows the
+same fault in a
+shift register of six ``DFFHQx4`` and six ``DFFASRHQNx1`` cells, which
+fails in 190 of 200 cycles with the platform's models and passes with
+those of section 5.2.
+
+With ``NETLIST_BESIDE=dy_fetch`` and the platform's models, the test ran
+beside the fetch's RTL until it was stopped at its 600 s limit after
+14,947 cycles. ``make netlist-replay-dy_fetch`` replayed those cycles on
+the same netlist in Icarus with the platform's models, and no known output
+bit differed from the RTL. The data outputs of the two stores
+(``prune_wr_data_o``, ``md_rsp_o`` and ``rdo_orig_rsp_o``) had unknown
+bits in 626, 3,119 and 3,248 of those cycles, which the replay counts
+apart. A replay of the same trace with each line's outputs taken from the
+next line failed on 1,219 port-cycles, so the replay detects a shift of
+one cycle.
 
 6.4 Whole-design timing
 -----------------------
