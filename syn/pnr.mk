@@ -108,9 +108,9 @@ reset-check-%:
 # netlist is wrapped in a module with the unit's RTL name, parameters and
 # ports, and the wrapper takes the place of the unit's RTL file in the file
 # list. The build runs under NETLIST_MEMORY kB of virtual memory, and
-# NETLIST_VFLAGS adds Verilator options. The fetch builds alone
-# (NETLIST_UNITS=dy_fetch), because Verilator needs more than 3 GB for its
-# netlist together with the three units of the default.
+# NETLIST_VFLAGS adds Verilator options. The C++ is compiled at -O0, which
+# compiles the netlists' large evaluation functions several times faster
+# than -O1, and smoke 1 still runs in about four minutes.
 #
 # The sequential cells come from syn/models/cells, because Verilator runs
 # the platform's table primitives with blocking updates, and a flop then
@@ -124,12 +124,12 @@ reset-check-%:
 # Its inputs and RTL outputs of every cycle are written to
 # NETLIST_BUILD/UNIT_trace.txt, from which make netlist-replay-UNIT runs the
 # netlist alone in Icarus.
-NETLIST_UNITS  ?= dy_sched dy_regs dy_packer
+NETLIST_UNITS  ?= dy_sched dy_regs dy_packer dy_fetch
 NETLIST_BESIDE ?=
 NETLIST_DIR    ?= $(BUILD)/synth
 NETLIST_FILE   ?= 1_2_yosys.v
 NETLIST_TESTS  ?= syn/tb/netlist_tests.list
-NETLIST_MEMORY ?= 3000000
+NETLIST_MEMORY ?= 4000000
 NETLIST_VFLAGS ?=
 NETLIST_BUILD  ?= $(BUILD)/netlist
 NETLIST_CELLS   = $(filter-out %/asap7sc7p5t_SEQ_RVT_TT_220101.v, \
@@ -146,6 +146,7 @@ netlist_usage   = awk -F': ' '/Elapsed/ { t = $$2 } /Maximum resident/ { m = $$2
 
 test-netlist: TB_COVERAGE =
 test-netlist: TB_JOBS = 2
+test-netlist: TB_OPT = -O0
 test-netlist:
 	@test -n "$(FLOW_HOME)" || { echo "test-netlist: FAIL, FLOW_HOME is not set"; exit 1; }
 	@test -n "$(word 6,$(NETLIST_CELLS))" || { echo "test-netlist: FAIL, no ASAP7 cell models"; exit 1; }
