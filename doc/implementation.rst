@@ -202,9 +202,11 @@ on timing.
 -----------------------------------
 
 ``make test-netlist`` builds the top-level testbench of ``dy_imd_10b`` with
-the units of ``NETLIST_UNITS`` replaced by their synthesized netlists
-(``NETLIST_DIR``, ``build/synth`` by default) and runs ``smoke 1``
-bit-exact against the model. Each netlist is renamed and wrapped in a module
+the units of ``NETLIST_UNITS`` (by default the scheduler, registers, packer
+and fetch) replaced by their synthesized netlists (``NETLIST_DIR``,
+``build/synth`` by default) and runs ``smoke 1`` bit-exact against the
+model. The build has a limit of 4 GB of virtual memory
+(``NETLIST_MEMORY``), and its C++ is compiled at ``-O0``. Each netlist is renamed and wrapped in a module
 with the unit's name, parameters and ports (``syn/netlist_wrap.py``), and
 the wrapper stops the simulation if the parent passes other parameters than
 those synthesized. The product RTL is not changed.
