@@ -346,11 +346,13 @@ Run                      Control bits    Result  Icarus peak (MB)
 ``dy_pruner``            5               pass    1,163
 ``dy_rdo_load_small``    6               pass    555
 ``dy_rdo_quant``         2               pass    684
+``dy_rdo_col_small``     7               pass    1,748
 =======================  ==============  ======  ===================
 
-The part runs ``dy_qt_tile``, ``dy_rdo_fast`` and ``dy_rdo_col_small``
-(150,000 to 180,000 cells) were not checked for the time available, and
-the own-logic runs with black boxes cannot be loaded (section 5.1).
+The part runs ``dy_qt_tile`` and ``dy_rdo_fast`` (168,143 and 180,260
+cells) were not checked, because Icarus would need about 2 GB for each,
+from the figures above, which was not available beside the netlist test.
+The own-logic runs with black boxes cannot be loaded (section 5.1).
 
 The following table gives ``make test-netlist`` with the sequential cell
 models of section 5.2, each run on ``smoke 1`` of the 10-bit top with the
