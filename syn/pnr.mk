@@ -214,8 +214,6 @@ test-netlist:
 # The trace of a beside unit is replayed on its netlist in Icarus, with the
 # ASAP7 cell models of the platform in place of Verilator's evaluation of
 # them. NETLIST_REPLAY_CYCLES stops the replay early (0 is the whole trace).
-# netlist-replay-verilator-UNIT runs the same replay in Verilator with the
-# cells of NETLIST_CELLS, so NETLIST_SEQ_CELLS chooses the sequential models.
 NETLIST_REPLAY_CYCLES ?= 0
 
 netlist-replay-%:
@@ -229,22 +227,6 @@ netlist-replay-%:
 	vvp -n $(NETLIST_BUILD)/replay_$*/sim +trace=$(NETLIST_BUILD)/$*_trace.txt \
 	  +cycles=$(NETLIST_REPLAY_CYCLES) | tee $(NETLIST_BUILD)/replay_$*/sim.log
 	@grep -q "replay: PASS" $(NETLIST_BUILD)/replay_$*/sim.log
-
-netlist-replay-verilator-%: TB_JOBS = 2
-netlist-replay-verilator-%:
-	@test -s $(NETLIST_BUILD)/$*_trace.txt && test -s $(NETLIST_BUILD)/replay_$*/dy_netlist_replay_ports.svh || \
-	  { echo "netlist-replay-verilator-$*: FAIL, no trace, run make test-netlist NETLIST_BESIDE=$* first"; exit 1; }
-	@test -s "$(NETLIST_SEQ_CELLS)" || { echo "netlist-replay-verilator-$*: FAIL, no sequential cell models"; exit 1; }
-	rm -rf $(NETLIST_BUILD)/replay_$*/verilator
-	ulimit -v $(NETLIST_MEMORY) && $(VERILATOR) --binary --timing -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN \
-	  -j $(TB_JOBS) $(if $(TB_OPT),$(foreach opt,FAST SLOW GLOBAL,-MAKEFLAGS OPT_$(opt)=$(TB_OPT))) \
-	  --top-module dy_netlist_replay_tb -I$(NETLIST_BUILD)/replay_$* syn/tb/dy_netlist_replay_tb.sv \
-	  $(NETLIST_BUILD)/src/$*_netlist.v $(NETLIST_CELLS) syn/models/*.sv \
-	  -Mdir $(NETLIST_BUILD)/replay_$*/verilator -o sim > $(NETLIST_BUILD)/replay_$*/verilator.log 2>&1 || \
-	  { tail -20 $(NETLIST_BUILD)/replay_$*/verilator.log; echo "netlist-replay-verilator-$*: FAIL, Verilator error"; exit 1; }
-	$(NETLIST_BUILD)/replay_$*/verilator/sim +trace=$(NETLIST_BUILD)/$*_trace.txt \
-	  +cycles=$(NETLIST_REPLAY_CYCLES) | tee $(NETLIST_BUILD)/replay_$*/verilator_sim.log
-	@grep -q "replay: PASS" $(NETLIST_BUILD)/replay_$*/verilator_sim.log
 
 # =============================================================================
 # Sequential cell models
