@@ -364,7 +364,14 @@ listed units as netlists and every other unit as RTL, built with
 =================================  =========  ==========  =========  ========  ===============================
 ``dy_sched dy_regs dy_packer``     109,670    15.6 min,   9.9 min,   237 s     pass, 5,499 beats compared,
 ``dy_fetch``                                  2.6 GB      0.6 GB               none differing, 35,440 cycles
+``dy_pruner``                      119,754    21.0 min,   11.2 min,  131 s     pass, 5,499 beats compared,
+                                              2.7 GB      0.6 GB               none differing, 35,440 cycles
 =================================  =========  ==========  =========  ========  ===============================
+
+The five units were not built together. Verilator's peak grew with the
+netlist cells in the two runs, so about 5 GB would be needed for the
+229,424 cells of all five, more than one job's share of the machine. The
+four largest units have no whole netlist.
 
 With the platform's sequential models (``NETLIST_SEQ_CELLS``) the fetch's
 netlist fails ``smoke 1`` on the predictor's assertion ``a_md_answer``. The
