@@ -56,22 +56,45 @@ reset_check_dy_fetch  = axi_req_o[1:0] ctu_valid_o prune_claim_valid_o prune_wr_
 reset_zero_dy_pruner  = start_i claim_valid_i wr_valid_i filled_i ctu_done_i rd_valid_i
 reset_check_dy_pruner = claim_ready_o ctu_ready_o
 
+# Parts of the larger units (make synth-<part>) with their control ports. A
+# part run names its netlist folder after its module (synth_module_<part>).
+# The neighbor manager's reference slot has no reset and no control port,
+# so it has no reset check.
+reset_zero_dy_qt_tile   = start_i ctu_valid_i orig_region_ready_i orig_next_ready_i open_ready_i \
+                          open_done_i commit_ready_i pass_grant_i pass_done_valid_i rmd_valid_i \
+                          rdo_req_ready_i rdo_data_valid_i rdo_rsp_valid_i out_ready_i free_valid_i \
+                          rd_valid_i
+reset_check_dy_qt_tile  = ctu_release_o orig_region_release_o ctu_start_o open_valid_o commit_valid_o \
+                          pass_valid_o rdo_req_valid_o out_valid_o
+reset_zero_dy_rdo_fast  = req_valid_i shared_busy_i beat_taken_i rsp_taken_i
+reset_check_dy_rdo_fast = req_ready_o pending_o issue_o data_valid_o rsp_valid_o
+reset_zero_dy_rdo_quant = valid_i
+reset_check_dy_rdo_quant = level_valid_o dequant_valid_o
+reset_zero_dy_rdo_load_small  = start_i
+reset_check_dy_rdo_load_small = ready_o pred_re_o orig_req_valid_o t1_we_o t1_done_o side_we_o
+reset_zero_dy_rdo_col_small   = start_i
+reset_check_dy_rdo_col_small  = ready_o t1_re_o t1_free_o coef_we_o t2_we_o t2_done_o rate_valid_o
+
+RESET_BUILD   := $(BUILD)/reset
+reset_module   = $(or $(synth_module_$(1)),$(1))
+reset_netlist  = $(PNR_DIR)/$(1)/results/asap7/$(call reset_module,$(1))/base/$(RESET_NETLIST)
+
 reset-check: $(addprefix reset-check-,$(PNR_UNITS))
 
 reset-check-%:
-	@test -n "$(reset_check_$*)" || { echo "reset-check-$*: no control outputs listed"; exit 1; }
-	@test -n "$(RESET_CELLS)" || { echo "reset-check-$*: no ASAP7 cell models"; exit 1; }
-	@test -s $(PNR_DIR)/$*/results/asap7/$*/base/$(RESET_NETLIST) || \
-	  { echo "reset-check-$*: no netlist, run make pnr-$* first"; exit 1; }
-	rm -rf $(PNR_DIR)/$*/reset && mkdir -p $(PNR_DIR)/$*/reset
-	$(PYTHON) syn/reset_ports.py $(PNR_DIR)/$*/results/asap7/$*/base/$(RESET_NETLIST) $* \
-	  $(PNR_DIR)/$*/reset/dy_reset_check_ports.svh "$(reset_zero_$*)" "$(reset_check_$*)"
-	iverilog -g2012 -o $(PNR_DIR)/$*/reset/sim -s dy_reset_check_tb -I $(PNR_DIR)/$*/reset \
-	  syn/tb/dy_reset_check_tb.sv $(PNR_DIR)/$*/results/asap7/$*/base/$(RESET_NETLIST) \
-	  $(RESET_CELLS) syn/models/*.sv > $(PNR_DIR)/$*/reset/build.log 2>&1 || \
-	  { tail -20 $(PNR_DIR)/$*/reset/build.log; echo "reset-check-$*: FAIL, netlist does not compile"; exit 1; }
-	vvp -n $(PNR_DIR)/$*/reset/sim | tee $(PNR_DIR)/$*/reset/sim.log
-	@grep -q "reset check: PASS" $(PNR_DIR)/$*/reset/sim.log
+	@test -n "$(reset_check_$*)" || { echo "reset-check-$*: FAIL, no control outputs listed"; exit 1; }
+	@test -n "$(RESET_CELLS)" || { echo "reset-check-$*: FAIL, no ASAP7 cell models"; exit 1; }
+	@test -s $(call reset_netlist,$*) || \
+	  { echo "reset-check-$*: FAIL, no netlist $(call reset_netlist,$*)"; exit 1; }
+	rm -rf $(RESET_BUILD)/$* && mkdir -p $(RESET_BUILD)/$*
+	$(PYTHON) syn/reset_ports.py $(call reset_netlist,$*) $(call reset_module,$*) \
+	  $(RESET_BUILD)/$*/dy_reset_check_ports.svh "$(reset_zero_$*)" "$(reset_check_$*)"
+	iverilog -g2012 -o $(RESET_BUILD)/$*/sim -s dy_reset_check_tb -I $(RESET_BUILD)/$* \
+	  syn/tb/dy_reset_check_tb.sv $(call reset_netlist,$*) \
+	  $(RESET_CELLS) syn/models/*.sv > $(RESET_BUILD)/$*/build.log 2>&1 || \
+	  { tail -20 $(RESET_BUILD)/$*/build.log; echo "reset-check-$*: FAIL, netlist does not compile"; exit 1; }
+	vvp -n $(RESET_BUILD)/$*/sim | tee $(RESET_BUILD)/$*/sim.log
+	@grep -q "reset check: PASS" $(RESET_BUILD)/$*/sim.log
 
 # =============================================================================
 # Top-level test on unit netlists
@@ -85,18 +108,35 @@ reset-check-%:
 # netlist is wrapped in a module with the unit's RTL name, parameters and
 # ports, and the wrapper takes the place of the unit's RTL file in the file
 # list. The build runs under NETLIST_MEMORY kB of virtual memory, and
-# NETLIST_VFLAGS adds Verilator options. The fetch builds alone
-# (NETLIST_UNITS=dy_fetch), because Verilator needs more than 3 GB for its
-# netlist together with the three units of the default.
-NETLIST_UNITS  ?= dy_sched dy_regs dy_packer
+# NETLIST_VFLAGS adds Verilator options. The C++ is compiled at -O0, which
+# compiles the netlists' large evaluation functions several times faster
+# than -O1, and smoke 1 still runs in about four minutes.
+#
+# The sequential cells come from syn/models/cells, because Verilator runs
+# the platform's table primitives with blocking updates, and a flop then
+# captures the new output of a flop that it follows (make test-cell-models
+# compares the two sets in Icarus). NETLIST_SEQ_CELLS can be set to the
+# platform's file to show the difference.
+#
+# A unit of NETLIST_BESIDE (one of NETLIST_UNITS) runs beside its RTL
+# instead: the RTL drives the ports, the netlist gets the same inputs, and
+# the test fails if an output of the two differs in any cycle out of reset.
+# Its inputs and RTL outputs of every cycle are written to
+# NETLIST_BUILD/UNIT_trace.txt, from which make netlist-replay-UNIT runs the
+# netlist alone in Icarus.
+NETLIST_UNITS  ?= dy_sched dy_regs dy_packer dy_fetch
+NETLIST_BESIDE ?=
 NETLIST_DIR    ?= $(BUILD)/synth
 NETLIST_FILE   ?= 1_2_yosys.v
 NETLIST_TESTS  ?= syn/tb/netlist_tests.list
-NETLIST_MEMORY ?= 3000000
+NETLIST_MEMORY ?= 4000000
 NETLIST_VFLAGS ?=
 NETLIST_BUILD  ?= $(BUILD)/netlist
-NETLIST_CELLS   = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*RVT*.v) \
-                  $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v)
+NETLIST_CELLS   = $(filter-out %/asap7sc7p5t_SEQ_RVT_TT_220101.v, \
+                    $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*RVT*.v)) \
+                  $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v) \
+                  $(NETLIST_SEQ_CELLS)
+NETLIST_SEQ_CELLS = syn/models/cells/asap7sc7p5t_seq.v
 netlist_of      = $(NETLIST_DIR)/$(1)/results/asap7/$(1)/base/$(NETLIST_FILE)
 netlist_usage   = awk -F': ' '/Elapsed/ { t = $$2 } /Maximum resident/ { m = $$2 } \
                     END { printf "test-netlist: $(1) %s, largest process %s kB\n", t, m }' \
@@ -106,9 +146,13 @@ netlist_usage   = awk -F': ' '/Elapsed/ { t = $$2 } /Maximum resident/ { m = $$2
 
 test-netlist: TB_COVERAGE =
 test-netlist: TB_JOBS = 2
+test-netlist: TB_OPT = -O0
 test-netlist:
 	@test -n "$(FLOW_HOME)" || { echo "test-netlist: FAIL, FLOW_HOME is not set"; exit 1; }
 	@test -n "$(word 6,$(NETLIST_CELLS))" || { echo "test-netlist: FAIL, no ASAP7 cell models"; exit 1; }
+	@test -s "$(NETLIST_SEQ_CELLS)" || { echo "test-netlist: FAIL, no sequential cell models $(NETLIST_SEQ_CELLS)"; exit 1; }
+	@test -z "$(filter-out $(NETLIST_UNITS),$(NETLIST_BESIDE))" || \
+	  { echo "test-netlist: FAIL, NETLIST_BESIDE must be a subset of NETLIST_UNITS"; exit 1; }
 	@for unit in $(NETLIST_UNITS); do \
 	  test -s $(call netlist_of,$$unit) || { echo "test-netlist: FAIL, no netlist $(call netlist_of,$$unit)"; exit 1; }; \
 	done
@@ -120,8 +164,13 @@ test-netlist:
 	  test -n "$$rtl" || { echo "test-netlist: FAIL, $$unit is not in rtl/dy_imd_10b.f"; exit 1; }; \
 	  $(PYTHON) syn/netlist_rename.py $(call netlist_of,$$unit) $(NETLIST_BUILD)/src/$${unit}_netlist.v \
 	    $${unit}__ $$unit=$${unit}_netlist || exit 1; \
-	  $(PYTHON) syn/netlist_wrap.py $$rtl $(NETLIST_BUILD)/src/$${unit}_netlist.v $$unit \
-	    $(NETLIST_BUILD)/src/$$unit.sv || exit 1; \
+	  case " $(NETLIST_BESIDE) " in \
+	    *" $$unit "*) mkdir -p $(NETLIST_BUILD)/replay_$$unit; \
+	      beside="--beside"; replay=$(NETLIST_BUILD)/replay_$$unit/dy_netlist_replay_ports.svh ;; \
+	    *) beside=""; replay="" ;; \
+	  esac; \
+	  $(PYTHON) syn/netlist_wrap.py $$beside $$rtl $(NETLIST_BUILD)/src/$${unit}_netlist.v $$unit \
+	    $(NETLIST_BUILD)/src/$$unit.sv $$replay || exit 1; \
 	done
 
 # File list with the wrappers in place of the units' RTL
@@ -145,7 +194,67 @@ test-netlist:
 	  > $(NETLIST_BUILD)/compile.log 2>&1 || \
 	  { tail -20 $(NETLIST_BUILD)/compile.log; echo "test-netlist: FAIL, C++ compile error or memory limit"; exit 1; }
 	@$(call netlist_usage,C++ compile,compile)
-	ulimit -v $(NETLIST_MEMORY) && /usr/bin/time -v -o $(NETLIST_BUILD)/run_time.txt \
+	ulimit -v $(NETLIST_MEMORY) && TEST_ARGS="$(TEST_ARGS) $(foreach unit,$(NETLIST_BESIDE), \
+	  +$(unit)_trace=$(NETLIST_BUILD)/$(unit)_trace.txt)" /usr/bin/time -v -o $(NETLIST_BUILD)/run_time.txt \
 	  $(TB_RUN) $(NETLIST_BUILD)/tb/dy_tb_netlist $(NETLIST_TESTS) $(NETLIST_BUILD)/logs $(TB_KNOWN)
 	@$(call netlist_usage,tests,run)
-	@echo "test-netlist: netlists of $(NETLIST_UNITS) from $(NETLIST_DIR)"
+
+# Each beside unit must report its comparison with no mismatch in every log
+	@status=0; for unit in $(NETLIST_BESIDE); do for log in $(NETLIST_BUILD)/logs/*.log; do \
+	  grep -h "^$$unit beside: .*\(differs\|output mismatches\)" $$log; \
+	  grep -q "^$$unit beside: 0 output mismatches" $$log || \
+	    { echo "test-netlist: FAIL, $$unit netlist differs from its RTL or did not report ($$log)"; status=1; }; \
+	done; done; exit $$status
+	@echo "test-netlist: netlists of $(NETLIST_UNITS) from $(NETLIST_DIR)$(if $(NETLIST_BESIDE), (beside the RTL: $(NETLIST_BESIDE)))"
+
+# =============================================================================
+# Netlist replay in Icarus
+# =============================================================================
+
+# The trace of a beside unit is replayed on its netlist in Icarus, with the
+# ASAP7 cell models of the platform in place of Verilator's evaluation of
+# them. NETLIST_REPLAY_CYCLES stops the replay early (0 is the whole trace).
+NETLIST_REPLAY_CYCLES ?= 0
+
+netlist-replay-%:
+	@test -n "$(RESET_CELLS)" || { echo "netlist-replay-$*: FAIL, no ASAP7 cell models"; exit 1; }
+	@test -s $(NETLIST_BUILD)/$*_trace.txt && test -s $(NETLIST_BUILD)/replay_$*/dy_netlist_replay_ports.svh || \
+	  { echo "netlist-replay-$*: FAIL, no trace, run make test-netlist NETLIST_BESIDE=$* first"; exit 1; }
+	iverilog -g2012 -o $(NETLIST_BUILD)/replay_$*/sim -s dy_netlist_replay_tb -I $(NETLIST_BUILD)/replay_$* \
+	  syn/tb/dy_netlist_replay_tb.sv $(NETLIST_BUILD)/src/$*_netlist.v $(RESET_CELLS) syn/models/*.sv \
+	  > $(NETLIST_BUILD)/replay_$*/build.log 2>&1 || \
+	  { tail -20 $(NETLIST_BUILD)/replay_$*/build.log; echo "netlist-replay-$*: FAIL, netlist does not compile"; exit 1; }
+	vvp -n $(NETLIST_BUILD)/replay_$*/sim +trace=$(NETLIST_BUILD)/$*_trace.txt \
+	  +cycles=$(NETLIST_REPLAY_CYCLES) | tee $(NETLIST_BUILD)/replay_$*/sim.log
+	@grep -q "replay: PASS" $(NETLIST_BUILD)/replay_$*/sim.log
+
+# =============================================================================
+# Sequential cell models
+# =============================================================================
+
+# The models of syn/models/cells, renamed with the prefix nba_, run beside
+# the platform's sequential cells in Icarus on random inputs, and every
+# output must match at every nanosecond. Then shift registers of the cells
+# of NETLIST_SEQ_CELLS must match an RTL shift register in Verilator, which
+# the platform's models fail.
+CELLS_BUILD := $(BUILD)/cells
+
+.PHONY: test-cell-models
+
+test-cell-models: TB_JOBS = 2
+test-cell-models:
+	@test -s "$(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_SEQ_RVT_TT_220101.v" || \
+	  { echo "test-cell-models: FAIL, no ASAP7 sequential cell models"; exit 1; }
+	rm -rf $(CELLS_BUILD) && mkdir -p $(CELLS_BUILD)
+	sed 's/^module \([A-Za-z0-9]*_ASAP7_75t_R\)/module nba_\1/' $(NETLIST_SEQ_CELLS) > $(CELLS_BUILD)/nba.v
+	iverilog -g2012 -o $(CELLS_BUILD)/sim -s dy_cell_models_tb syn/tb/dy_cell_models_tb.sv $(CELLS_BUILD)/nba.v \
+	  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_SEQ_RVT_TT_220101.v > $(CELLS_BUILD)/build.log 2>&1 || \
+	  { tail -20 $(CELLS_BUILD)/build.log; echo "test-cell-models: FAIL, models do not compile"; exit 1; }
+	vvp -n $(CELLS_BUILD)/sim | tee $(CELLS_BUILD)/sim.log
+	@grep -q "cell models: PASS" $(CELLS_BUILD)/sim.log
+	$(VERILATOR) --binary --timing -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN -j $(TB_JOBS) \
+	  --top-module dy_cell_shift_tb syn/tb/dy_cell_shift_tb.sv $(NETLIST_SEQ_CELLS) \
+	  -Mdir $(CELLS_BUILD)/shift -o sim > $(CELLS_BUILD)/shift.log 2>&1 || \
+	  { tail -20 $(CELLS_BUILD)/shift.log; echo "test-cell-models: FAIL, Verilator error"; exit 1; }
+	$(CELLS_BUILD)/shift/sim | tee $(CELLS_BUILD)/shift_sim.log
+	@grep -q "cell shift: PASS" $(CELLS_BUILD)/shift_sim.log
