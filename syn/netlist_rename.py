@@ -12,7 +12,9 @@ OLD=NEW renames a module wherever it is defined or instantiated.
 OLD@INSTANCE=NEW changes the type of the instances of OLD whose name
 contains INSTANCE. Every other module defined in IN gets PREFIX in front of
 its name, and cells defined elsewhere (library cells, macros, black boxes)
-keep theirs.
+keep theirs. Each OLD@INSTANCE rule must match an instance, and no instance
+of OLD may be left over, so that a part is never linked to the wrong
+parameterization of its module.
 """
 
 import re
@@ -55,25 +57,34 @@ def main():
     def module(match):
         return "module %s (" % spelled(names[plain(match.group(1))])
 
-    changed = [0]
+    matched = {rule: 0 for rule in retypes}
+    left = {}
 
     def instance(match):
         indent, cell, space, name, tail = match.groups()
         cell_name = plain(cell)
         if cell_name in ("module", "input", "output", "inout", "wire", "reg", "assign"):
             return match.group(0)
-        for old, part, new in retypes:
+        for rule in retypes:
+            old, part, new = rule
             if cell_name == old and part in plain(name):
-                changed[0] += 1
+                matched[rule] += 1
                 return indent + spelled(new) + space + name + tail
+        if any(cell_name == rule[0] for rule in retypes):
+            left[plain(name)] = cell_name
         if cell_name in names:
             return indent + spelled(names[cell_name]) + " " + name + tail
         return match.group(0)
 
     text = MODULE.sub(module, text)
     text = INSTANCE.sub(instance, text)
-    if retypes and changed[0] == 0:
-        sys.exit("netlist_rename.py: no instance matched the retype rules in %s" % source)
+    for (old, part, new), count in matched.items():
+        if count == 0:
+            sys.exit("netlist_rename.py: no instance of %s matches %s in %s" % (old, part, source))
+        print("netlist_rename.py: %d instances of %s at %s are %s" % (count, old, part, new))
+    if left:
+        sys.exit("netlist_rename.py: instances left without a part in %s: %s"
+                 % (source, " ".join(sorted(left))))
     open(target, "w").write(text)
 
 

@@ -72,11 +72,18 @@ proc is_clock_pin {pin} {
   return [get_property $pin is_clock]
 }
 
-proc path_line {index path_end} {
+# Pins of a path run from its end back to its clock, and its units are
+# listed from its start. A path end lives only until the next search, so
+# each one is turned into text at once.
+proc path_pins {path_end} {
   set pins [[$path_end path] pins]
   while {[llength $pins] > 1 && [is_clock_pin [lindex $pins end]]} {
     set pins [lrange $pins 0 end-1]
   }
+  return $pins
+}
+
+proc path_units {pins} {
   set units {}
   foreach pin [lreverse $pins] {
     set unit [pin_unit $pin]
@@ -84,10 +91,20 @@ proc path_line {index path_end} {
       lappend units $unit
     }
   }
+  return $units
+}
+
+proc path_text {path_end} {
+  set pins  [path_pins $path_end]
+  set units [path_units $pins]
   set cross [expr {[llength $units] > 1 ? "crosses" : "inside"}]
-  return [format "%2d %9.1f ps  %-7s %-40s %s -> %s" $index \
+  return [format "%9.1f ps  %-7s %-40s %s -> %s" \
       [sta::time_sta_ui [$path_end slack]] $cross [join $units " > "] \
       [get_full_name [lindex $pins end]] [get_full_name [lindex $pins 0]]]
+}
+
+proc path_line {index path_end} {
+  return [format "%4d %s" $index [path_text $path_end]]
 }
 
 # =============================================================================
@@ -112,6 +129,44 @@ foreach unit $::env(STA_UNITS) {
   } else {
     puts [path_line [incr index] [lindex $paths 0]]
   }
+}
+
+# =============================================================================
+# Boundary paths below the margin
+# =============================================================================
+
+# A path that leaves one unit and enters another, or runs between a unit and
+# the top, must meet STA_MARGIN (10 % of the period), because each unit was
+# closed against port delays alone. Every such endpoint below the margin is
+# listed once, worst first, with the units it passes through.
+set margin [expr {[info exists ::env(STA_MARGIN)] ? $::env(STA_MARGIN) : 174}]
+set limit  [expr {[info exists ::env(STA_PATH_LIMIT)] ? $::env(STA_PATH_LIMIT) : 5000}]
+set boundary {}
+set seen [dict create]
+set clipped {}
+foreach unit $::env(STA_UNITS) {
+  set paths [find_timing_paths -path_delay max -through [get_pins $unit/*] \
+      -slack_max $margin -group_path_count $limit -endpoint_path_count 1 -sort_by_slack]
+  if {[llength $paths] >= $limit} {
+    lappend clipped $unit
+  }
+  foreach path_end $paths {
+    set pins [path_pins $path_end]
+    set key  [get_full_name [lindex $pins 0]]
+    if {[llength [path_units $pins]] < 2 || [dict exists $seen $key]} {
+      continue
+    }
+    dict set seen $key 1
+    lappend boundary [list [sta::time_sta_ui [$path_end slack]] [path_text $path_end]]
+  }
+}
+puts "Boundary paths below +$margin ps: [llength $boundary]"
+set index 0
+foreach entry [lsort -real -index 0 $boundary] {
+  puts [format "%4d %s" [incr index] [lindex $entry 1]]
+}
+if {[llength $clipped] > 0} {
+  puts "Boundary paths clipped at $limit endpoints per unit: [join $clipped " "]"
 }
 
 report_checks -path_delay max -group_path_count 1 -format full -digits 1

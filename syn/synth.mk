@@ -14,7 +14,8 @@ SYNTH_PARTS   ?= dy_qt_tile dy_quadtree_own dy_pred_array dy_pred_own dy_nbr_ref
                  dy_rdo_load_large dy_rdo_col_large dy_rdo_out_large \
                  dy_rdo_lane_small_own dy_rdo_lane_large_own dy_rdo_own \
                  dy_rdo_lane_small dy_rdo_lane_large
-SYNTH_RUNS    ?= $(SYNTH_UNITS) $(SYNTH_PARTS) dy_imd_$(SYNTH_VARIANT)
+SYNTH_JOINED  ?= dy_qt_tile_1 dy_qt_tile_2 dy_qt_tile_3 dy_nbr_slot_8 dy_nbr_slot_16 dy_nbr_slot_32 dy_nbr_slot_64
+SYNTH_RUNS    ?= $(SYNTH_UNITS) $(SYNTH_PARTS) $(SYNTH_JOINED) dy_imd_$(SYNTH_VARIANT)
 SYNTH_TIMEOUT ?= 2400
 SYNTH_MEMORY  ?= 12000000
 SYNTH_SUMMARY := $(BUILD)/synth/summary.txt
@@ -101,6 +102,26 @@ synth_hier_dy_rdo_lane_large     = 1
 
 # The 4x4 fast path, kept hierarchical because its flat run stops in ABC
 synth_hier_dy_rdo_fast           = 1
+
+# Parts that only the joined unit netlists of make sta-top need: tiles 1 to
+# 3 of the quadtree, and the neighbor manager's reference slots of each span
+synth_module_dy_qt_tile_1        = dy_qt_tile
+synth_params_dy_qt_tile_1        = Tile 1
+synth_hier_dy_qt_tile_1          = 1
+synth_module_dy_qt_tile_2        = dy_qt_tile
+synth_params_dy_qt_tile_2        = Tile 2
+synth_hier_dy_qt_tile_2          = 1
+synth_module_dy_qt_tile_3        = dy_qt_tile
+synth_params_dy_qt_tile_3        = Tile 3
+synth_hier_dy_qt_tile_3          = 1
+synth_module_dy_nbr_slot_8       = dy_nbr_slot
+synth_params_dy_nbr_slot_8       = Span 8
+synth_module_dy_nbr_slot_16      = dy_nbr_slot
+synth_params_dy_nbr_slot_16      = Span 16
+synth_module_dy_nbr_slot_32      = dy_nbr_slot
+synth_params_dy_nbr_slot_32      = Span 32
+synth_module_dy_nbr_slot_64      = dy_nbr_slot
+synth_params_dy_nbr_slot_64      = Span 64
 
 # Two flop arrays exceed the flow's 4,096-bit guard on inferred memories. The
 # pruner accumulates the 8x8 histograms of two buffers in 2 x 2,432 bits with
@@ -194,27 +215,38 @@ size-%:
 
 # make sta-top links the netlists of make synth-<unit> under the top's own
 # logic and times the whole at the slow corner. STA_SYNTH_DIR holds one
-# synth run folder per unit. A module defined in two netlists fails the run,
+# synth run folder per unit, and a unit whose run is <unit>_parts is joined
+# from its parts first. A module defined in two netlists fails the run,
 # because the link would silently keep one of them. OpenSTA runs under
-# STA_TOP_MEMORY kB of virtual memory, the share of one heavy run on this
-# machine. Units named in STA_TOP_OPEN are left as empty cells, paths through
-# them are not timed, and the run then fails as incomplete after its report.
+# STA_TOP_MEMORY kB of virtual memory, 9 GB while a layout runs beside it.
+# Units named in STA_TOP_OPEN are left as empty cells, paths through them
+# are not timed, and the run then fails as incomplete after its report. A
+# path between units below STA_MARGIN ps also fails the run.
 STA_TOP_UNITS  ?= dy_regs dy_fetch dy_pruner dy_neighbor dy_pred dy_rdo dy_quadtree dy_packer
 STA_TOP_OPEN   ?=
 STA_TOP_LINKED  = $(filter-out $(STA_TOP_OPEN),$(STA_TOP_UNITS))
 STA_SYNTH_DIR  ?= $(BUILD)/synth
 STA_TOP_DIR    := $(BUILD)/sta_top
-STA_TOP_MEMORY ?= 12000000
-sta_top_run_dy_rdo ?= dy_rdo
+STA_TOP_MEMORY ?= 9000000
+STA_MARGIN     ?= 174
+sta_top_run_dy_quadtree ?= dy_quadtree_parts
+sta_top_run_dy_pred     ?= dy_pred_parts
+sta_top_run_dy_neighbor ?= dy_neighbor_parts
+sta_top_run_dy_rdo      ?= dy_rdo_parts
+sta_top_join_dy_quadtree = qt-parts
+sta_top_join_dy_pred     = pred-parts
+sta_top_join_dy_neighbor = nbr-parts
+sta_top_join_dy_rdo      = rdo-parts
 sta_top_netlist = $(STA_SYNTH_DIR)/$(or $(sta_top_run_$(1)),$(1))/results/asap7/$(1)/base/1_2_yosys.v
+sta_top_joins   = $(foreach unit,$(STA_TOP_LINKED),$(if $(filter $(unit)_parts,$(sta_top_run_$(unit))),$(sta_top_join_$(unit))))
 
-.PHONY: sta-top rdo-parts
+.PHONY: sta-top
 
 sta-top:
 	@test -n "$(FLOW_HOME)" || { echo "sta-top: FLOW_HOME is not set"; exit 1; }
-	@for unit in $(STA_TOP_LINKED); do \
-	  test -s $(call sta_top_netlist,$$unit) || { echo "sta-top: FAILED, no netlist of $$unit"; exit 1; }; \
-	done
+	$(if $(sta_top_joins),$(MAKE) --no-print-directory $(sta_top_joins))
+	@$(foreach unit,$(STA_TOP_LINKED),test -s $(call sta_top_netlist,$(unit)) || \
+	  { echo "sta-top: FAILED, no netlist of $(unit)"; exit 1; };) true
 	mkdir -p $(STA_TOP_DIR)
 	libs="$$(make -s -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk DY_ROOT=$(CURDIR) \
 	  WORK_HOME=$(CURDIR)/$(STA_TOP_DIR)/flow print-LIB_FILES | sed -n 's/^LIB_FILES: //p')"; \
@@ -235,43 +267,98 @@ sta-top:
 	  STA_NETLISTS="$(STA_TOP_DIR)/dy_imd_$(SYNTH_VARIANT)_own.v \
 	    $(foreach unit,$(STA_TOP_LINKED),$(call sta_top_netlist,$(unit)))" \
 	  STA_UNITS="$(foreach unit,$(STA_TOP_LINKED),u_top.u_$(patsubst dy_%,%,$(unit)))" \
-	  STA_RESET_NET=u_top.rst_n \
+	  STA_RESET_NET=u_top.rst_n STA_MARGIN=$(STA_MARGIN) \
 	  /usr/bin/time -f "sta-top: %e s, peak %M kB" -o $(STA_TOP_DIR)/time.txt \
 	  sta -no_splash -exit syn/sta_top.tcl > $(STA_TOP_DIR)/sta.rpt 2>&1; \
 	  status=$$?; cat $(STA_TOP_DIR)/time.txt; \
 	  test $$status -eq 0 || { tail -5 $(STA_TOP_DIR)/sta.rpt; echo "sta-top: FAILED, OpenSTA error $$status"; exit 1; }
-	@grep -v '^Warning' $(STA_TOP_DIR)/sta.rpt | sed -n '1,/^Startpoint/p' | sed '$$d'
+	@grep -v '^Warning' $(STA_TOP_DIR)/sta.rpt | sed -n '1,/^Boundary paths below/p' | sed '$$d'
 	@grep -q '^worst slack max' $(STA_TOP_DIR)/sta.rpt || { echo "sta-top: FAILED, no slack line"; exit 1; }
+	@sed -n '/^Boundary paths below/,/^Startpoint/p' $(STA_TOP_DIR)/sta.rpt | sed '$$d' | head -60
+	@grep -q '^Boundary paths below' $(STA_TOP_DIR)/sta.rpt || { echo "sta-top: FAILED, no boundary list"; exit 1; }
 	@test -z "$(STA_TOP_OPEN)" || { echo "sta-top: INCOMPLETE, not linked: $(STA_TOP_OPEN)"; exit 1; }
+	@! grep -q '^Boundary paths clipped' $(STA_TOP_DIR)/sta.rpt || { echo "sta-top: FAILED, boundary list clipped"; exit 1; }
+	@awk '/^Boundary paths below/ { exit ($$NF != 0) }' $(STA_TOP_DIR)/sta.rpt || \
+	  { echo "sta-top: FAILED, paths between units below +$(STA_MARGIN) ps"; exit 1; }
 	@! awk '/^worst slack max/ { exit !($$4 < 0) }' $(STA_TOP_DIR)/sta.rpt
 
 # =============================================================================
-# RDO datapath netlist from its parts
+# Unit netlists from their parts
 # =============================================================================
 
-# make rdo-parts joins the netlists of the RDO part runs into one dy_rdo
-# netlist in $(BUILD)/synth/dy_rdo_parts, for make sta-top
-# sta_top_run_dy_rdo=dy_rdo_parts when the whole run does not finish. Every
-# netlist has its modules renamed apart, and each black box of an own-logic
-# run is given the module of its part. The 4x4 fast path comes from the
-# dy_rdo_fast run.
-RDO_PARTS_DIR := $(BUILD)/synth/dy_rdo_parts/results/asap7/dy_rdo/base
-rdo_part = $(BUILD)/synth/$(1)/results/asap7/$(2)/base/1_2_yosys.v
+# The quadtree, predictor, neighbor manager and RDO datapath are joined from
+# their part runs for make sta-top, because their whole runs do not finish
+# here. A join reads the runs in STA_SYNTH_DIR and writes the run folder
+# <unit>_parts there. Every part netlist has its modules renamed apart, and
+# each black box of an own-logic run is given the module of its part.
+part_netlist = $(STA_SYNTH_DIR)/$(1)/results/asap7/$(2)/base/1_2_yosys.v
+parts_dir    = $(STA_SYNTH_DIR)/$(1)_parts/results/asap7/$(1)/base
+rename       = $(PYTHON) syn/netlist_rename.py
 
+.PHONY: unit-parts qt-parts pred-parts nbr-parts rdo-parts
+
+unit-parts: qt-parts pred-parts nbr-parts rdo-parts
+
+# Quadtree: the own logic and one run per tile. The tile number sets the
+# tile field of every request and the tile compares of every response, so
+# the four tiles are four different netlists.
+QT_TILE_RUNS ?= dy_qt_tile dy_qt_tile_1 dy_qt_tile_2 dy_qt_tile_3
+
+qt-parts:
+	@test $(words $(QT_TILE_RUNS)) -eq 4 || { echo "qt-parts: QT_TILE_RUNS must name four runs"; exit 1; }
+	rm -rf $(call parts_dir,dy_quadtree) && mkdir -p $(call parts_dir,dy_quadtree)
+	$(rename) $(call part_netlist,dy_quadtree_own,dy_quadtree) $(call parts_dir,dy_quadtree)/own.v qt__ \
+	  dy_quadtree=dy_quadtree $(foreach tile,0 1 2 3,'dy_qt_tile@g_tile[$(tile)]=qt_tile_$(tile)')
+	set -- $(QT_TILE_RUNS); for tile in 0 1 2 3; do \
+	  $(rename) $(call part_netlist,$$1,dy_qt_tile) $(call parts_dir,dy_quadtree)/tile_$$tile.v \
+	    tile$${tile}__ dy_qt_tile=qt_tile_$$tile || exit 1; \
+	  shift; \
+	done
+	cat $(addprefix $(call parts_dir,dy_quadtree)/,own.v tile_0.v tile_1.v tile_2.v tile_3.v) \
+	  > $(call parts_dir,dy_quadtree)/1_2_yosys.v
+
+# Predictor: the own logic and the prediction array
+pred-parts:
+	rm -rf $(call parts_dir,dy_pred) && mkdir -p $(call parts_dir,dy_pred)
+	$(rename) $(call part_netlist,dy_pred_own,dy_pred) $(call parts_dir,dy_pred)/own.v pred__ \
+	  dy_pred=dy_pred 'dy_pred_array@u_array=pred_array'
+	$(rename) $(call part_netlist,dy_pred_array,dy_pred_array) $(call parts_dir,dy_pred)/array.v \
+	  array__ dy_pred_array=pred_array
+	cat $(addprefix $(call parts_dir,dy_pred)/,own.v array.v) > $(call parts_dir,dy_pred)/1_2_yosys.v
+
+# Neighbor manager: the own logic and one run per slot span. Luma level l
+# holds slots of span 8 << l, and both chroma slots have span 32.
+NBR_SLOT_SPANS := 8 16 32 64
+
+nbr-parts:
+	rm -rf $(call parts_dir,dy_neighbor) && mkdir -p $(call parts_dir,dy_neighbor)
+	$(rename) $(call part_netlist,dy_neighbor_own,dy_neighbor) $(call parts_dir,dy_neighbor)/own.v nbr__ \
+	  dy_neighbor=dy_neighbor 'dy_nbr_slot@g_luma[0]=nbr_slot_8' 'dy_nbr_slot@g_luma[1]=nbr_slot_16' \
+	  'dy_nbr_slot@g_luma[2]=nbr_slot_32' 'dy_nbr_slot@g_luma[3]=nbr_slot_64' \
+	  'dy_nbr_slot@g_chroma=nbr_slot_32'
+	for span in $(NBR_SLOT_SPANS); do \
+	  $(rename) $(call part_netlist,dy_nbr_slot_$$span,dy_nbr_slot) $(call parts_dir,dy_neighbor)/slot_$$span.v \
+	    slot$${span}__ dy_nbr_slot=nbr_slot_$$span || exit 1; \
+	done
+	cat $(call parts_dir,dy_neighbor)/own.v $(foreach span,$(NBR_SLOT_SPANS),$(call parts_dir,dy_neighbor)/slot_$(span).v) \
+	  > $(call parts_dir,dy_neighbor)/1_2_yosys.v
+
+# RDO datapath: the own logic, each lane's own logic, its three stages, and
+# the 4x4 fast path of the small lane
 rdo-parts:
-	rm -rf $(RDO_PARTS_DIR) && mkdir -p $(RDO_PARTS_DIR)
-	$(PYTHON) syn/netlist_rename.py $(call rdo_part,dy_rdo_own,dy_rdo) $(RDO_PARTS_DIR)/own.v rdo__ \
+	rm -rf $(call parts_dir,dy_rdo) && mkdir -p $(call parts_dir,dy_rdo)
+	$(rename) $(call part_netlist,dy_rdo_own,dy_rdo) $(call parts_dir,dy_rdo)/own.v rdo__ \
 	  dy_rdo=dy_rdo 'dy_rdo_lane@gen_lane[0]=rdo_lane_small' 'dy_rdo_lane@gen_lane[1]=rdo_lane_large'
 	for size in small large; do \
-	  $(PYTHON) syn/netlist_rename.py $(call rdo_part,dy_rdo_lane_$${size}_own,dy_rdo_lane) \
-	    $(RDO_PARTS_DIR)/lane_$$size.v lane_$${size}__ dy_rdo_lane=rdo_lane_$$size \
+	  $(rename) $(call part_netlist,dy_rdo_lane_$${size}_own,dy_rdo_lane) \
+	    $(call parts_dir,dy_rdo)/lane_$$size.v lane_$${size}__ dy_rdo_lane=rdo_lane_$$size \
 	    dy_rdo_load=rdo_load_$$size dy_rdo_col=rdo_col_$$size dy_rdo_out=rdo_out_$$size || exit 1; \
 	  for stage in load col out; do \
-	    $(PYTHON) syn/netlist_rename.py $(call rdo_part,dy_rdo_$${stage}_$$size,dy_rdo_$$stage) \
-	      $(RDO_PARTS_DIR)/$${stage}_$$size.v $${stage}_$${size}__ dy_rdo_$$stage=rdo_$${stage}_$$size || exit 1; \
+	    $(rename) $(call part_netlist,dy_rdo_$${stage}_$$size,dy_rdo_$$stage) \
+	      $(call parts_dir,dy_rdo)/$${stage}_$$size.v $${stage}_$${size}__ dy_rdo_$$stage=rdo_$${stage}_$$size || exit 1; \
 	  done; \
 	done
-	$(PYTHON) syn/netlist_rename.py $(call rdo_part,dy_rdo_fast,dy_rdo_fast) $(RDO_PARTS_DIR)/fast.v \
+	$(rename) $(call part_netlist,dy_rdo_fast,dy_rdo_fast) $(call parts_dir,dy_rdo)/fast.v \
 	  fast__ dy_rdo_fast=dy_rdo_fast
-	cat $(addprefix $(RDO_PARTS_DIR)/,own.v lane_small.v lane_large.v load_small.v col_small.v \
-	  out_small.v load_large.v col_large.v out_large.v fast.v) > $(RDO_PARTS_DIR)/1_2_yosys.v
+	cat $(addprefix $(call parts_dir,dy_rdo)/,own.v lane_small.v lane_large.v load_small.v col_small.v \
+	  out_small.v load_large.v col_large.v out_large.v fast.v) > $(call parts_dir,dy_rdo)/1_2_yosys.v
