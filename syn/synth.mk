@@ -133,7 +133,7 @@ synth_memory_bits_dy_pred        = 4864
 synth_memory_bits_dy_imd_8b      = 4864
 synth_memory_bits_dy_imd_10b     = 4864
 
-.PHONY: synth synth-ram
+.PHONY: synth synth-ram synth-check
 
 # =============================================================================
 # OpenROAD flow synthesis and slow-corner timing
@@ -156,6 +156,26 @@ synth-%:
 	SYNTH_PARAMS="$(synth_params_$*)" SYNTH_HIER=$(or $(synth_hier_$*),0) \
 	SYNTH_MEMORY_BITS=$(synth_memory_bits_$*) SYNTH_BLACKBOX_LIST="$(synth_blackboxes_$*)" \
 	  bash syn/synth_run.sh $* $(or $(synth_module_$*),$*) $(synth_scope_$*)
+
+# The slang front end ignores a top parameter that the module does not
+# declare, so a renamed parameter would silently synthesize the default.
+# make synth-check fails on a run whose module, parameter or black box is
+# not declared in rtl/.
+synth-check:
+	@status=0; \
+	$(foreach run,$(SYNTH_RUNS),\
+	  module=$(or $(synth_module_$(run)),$(run)); file=$$(find rtl -name $$module.sv); \
+	  if [ -z "$$file" ]; then echo "synth-check: $(run): no module $$module"; status=1; else \
+	    set -- $(synth_params_$(run)); while [ $$# -gt 0 ]; do \
+	      grep -Eq "parameter +([A-Za-z_:]+ +)*$$1 *=" $$file || \
+	        { echo "synth-check: $(run): $$module has no parameter $$1"; status=1; }; \
+	      shift 2; \
+	    done; \
+	    for box in $(synth_blackboxes_$(run)); do \
+	      test -n "$$(find rtl -name $$box.sv)" || { echo "synth-check: $(run): no black box $$box"; status=1; }; \
+	    done; \
+	  fi;) \
+	test $$status -eq 0 && echo "synth-check: $(words $(SYNTH_RUNS)) runs declared"
 
 # =============================================================================
 # RAM wrapper mapping check
