@@ -119,20 +119,75 @@ times it from the unit netlists of ``make synth``. Yosys synthesizes the
 top's own logic (the reset synchronizer and the port gating) with every
 unit as a black box under the unit's module name (``syn/top_own.tcl``).
 OpenSTA then reads the Liberty files, the top's netlist and each unit's
-netlist, links ``dy_imd_10b`` hierarchically, and reads the constraints
-(``syn/sta_top.tcl``).
+netlist, links ``dy_imd_10b`` hierarchically, reads the constraints and
+writes the report (``syn/sta_top.tcl``).
+
+3.1 Units joined from parts
+---------------------------
+
+The quadtree controller, the predictor, the neighbor manager and the RDO
+datapath have no whole run on this machine, so ``make sta-top`` first joins
+each of them from the part runs of section 2 into one netlist, in the run
+folder ``<unit>_parts``. The joins are given in the following table.
+
+===============  ====================  ===================================================
+Unit             Join                  Runs joined
+===============  ====================  ===================================================
+``dy_quadtree``  ``make qt-parts``     ``dy_quadtree_own``, ``dy_qt_tile``,
+                                       ``dy_qt_tile_1``, ``dy_qt_tile_2``, ``dy_qt_tile_3``
+``dy_pred``      ``make pred-parts``   ``dy_pred_own``, ``dy_pred_array``
+``dy_neighbor``  ``make nbr-parts``    ``dy_neighbor_own``, ``dy_nbr_slot_8``,
+                                       ``dy_nbr_slot_16``, ``dy_nbr_slot_32``,
+                                       ``dy_nbr_slot_64``
+``dy_rdo``       ``make rdo-parts``    ``dy_rdo_own``, ``dy_rdo_lane_small_own``,
+                                       ``dy_rdo_lane_large_own``, the load, column and
+                                       output stages of each lane, ``dy_rdo_fast``
+===============  ====================  ===================================================
+
+Every part netlist has its modules renamed with a prefix of its own
+(``syn/netlist_rename.py``), and each black-box instance of an own-logic run
+is given the module of the part run that has its parameters, chosen by
+instance name. A join fails if a rule matches no instance or if an instance
+of the black box is left without a part. The black box has lost its
+parameters in the own-logic run (section 2), so a part links by module name
+and ports alone. Its run must therefore be made with exactly the parameters
+of the instance. The slang front end ignores a top parameter that the module
+does not declare, so ``make synth-check`` fails on a run whose module,
+parameter or black box is not declared in ``rtl/``.
+
+The tile number of a quadtree tile sets the tile field of each request it
+sends and the constant of each tile compare on the responses, so each tile
+has a run of its own (``QT_TILE_RUNS``). With
+``QT_TILE_RUNS="dy_qt_tile dy_qt_tile dy_qt_tile dy_qt_tile"`` the netlist
+of tile 0 stands for all four. Its timing then differs from that of tiles 1
+to 3 only in those constants, and such a run must be reported as a stand-in.
+The reference slots of the neighbor manager have the span 8 << l at luma
+level l and 32 for chroma, one run per span.
+
+A unit that has a whole run is linked from it instead, for example with
+``sta_top_run_dy_neighbor=dy_neighbor``.
+
+3.2 Checks and report
+---------------------
 
 A module defined in two netlists fails the run before the link, because
 OpenSTA would keep only one of them. The slang front end names every
-submodule after its instance path under the unit, so unit netlists do not
-share module names.
+submodule after its instance path under the unit, and the joins rename
+their parts apart, so no two netlists share a module name.
 
 The report gives the worst slack, the total negative slack, the ten worst
-endpoints and the worst path through the boundary of each unit. A path is
-marked as crossing when its pins lie in more than one unit or in a unit and
-the top. ``STA_SYNTH_DIR`` selects the folder of synth runs, and units named
-in ``STA_TOP_OPEN`` are left unlinked, in which case the run reports what it
-could time and fails as incomplete.
+endpoints and the worst path through the boundary of each unit. It then
+lists every endpoint below +174 ps (``STA_MARGIN``) of a path that runs
+from one unit into another, or between a unit and the top, with its start
+point, its end point and the units it passes through, worst first. Each
+unit was closed against port delays of 30 % of the period (section 1), so
+such a path must meet the margin, and the unit that launches it registers
+its output. One such path fails the run, as does a negative worst slack.
+
+``STA_SYNTH_DIR`` selects the folder of synth runs. Units named in
+``STA_TOP_OPEN`` are left unlinked, in which case the run reports what it
+could time and fails as incomplete. OpenSTA runs under ``STA_TOP_MEMORY``
+kB of virtual memory, 9 GB by default.
 
 4 Layout
 ========

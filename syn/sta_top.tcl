@@ -131,6 +131,27 @@ foreach unit $::env(STA_UNITS) {
   }
 }
 
+# Endpoints below the margin, counted by the unit that holds them
+set margin [expr {[info exists ::env(STA_MARGIN)] ? $::env(STA_MARGIN) : 174}]
+set limit  [expr {[info exists ::env(STA_PATH_LIMIT)] ? $::env(STA_PATH_LIMIT) : 5000}]
+set below [dict create]
+set ends [find_timing_paths -path_delay max -slack_max $margin \
+    -group_path_count [expr {$limit * 20}] -endpoint_path_count 1]
+foreach path_end $ends {
+  set unit  [pin_unit [$path_end pin]]
+  set slack [sta::time_sta_ui [$path_end slack]]
+  if {![dict exists $below $unit]} {
+    dict set below $unit [list 0 $slack]
+  }
+  lassign [dict get $below $unit] count worst
+  dict set below $unit [list [incr count] [expr {min($worst, $slack)}]]
+}
+puts "Endpoints below +$margin ps by unit[expr {[llength $ends] >= $limit * 20 ? " (clipped)" : ""}]"
+foreach unit [lsort [dict keys $below]] {
+  lassign [dict get $below $unit] count worst
+  puts [format "   %-40s %8d  worst %9.1f ps" $unit $count $worst]
+}
+
 # =============================================================================
 # Boundary paths below the margin
 # =============================================================================
@@ -139,8 +160,6 @@ foreach unit $::env(STA_UNITS) {
 # the top, must meet STA_MARGIN (10 % of the period), because each unit was
 # closed against port delays alone. Every such endpoint below the margin is
 # listed once, worst first, with the units it passes through.
-set margin [expr {[info exists ::env(STA_MARGIN)] ? $::env(STA_MARGIN) : 174}]
-set limit  [expr {[info exists ::env(STA_PATH_LIMIT)] ? $::env(STA_PATH_LIMIT) : 5000}]
 set boundary {}
 set seen [dict create]
 set clipped {}
