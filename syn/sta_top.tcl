@@ -37,6 +37,22 @@ read_sdc $::env(STA_SDC)
 set_false_path -through [get_nets $::env(STA_RESET_NET)]
 set sta_recovery_removal_checks_enabled 0
 
+# The false path leaves the slew of that net, tens of nanoseconds over
+# thousands of reset pins, and the port gates pass it on to the outputs.
+# The net's driver is given the library's maximum transition instead, the
+# worst slew that the buffered net may have after placement.
+set reset_drivers {}
+foreach pin [get_pins -of_objects [get_nets $::env(STA_RESET_NET)]] {
+  if {[get_property $pin direction] eq "output" && ![get_property $pin is_hierarchical]} {
+    lappend reset_drivers $pin
+  }
+}
+if {[llength $reset_drivers] != 1} {
+  puts stderr "sta_top.tcl: $::env(STA_RESET_NET) has [llength $reset_drivers] drivers, expected one"
+  exit 1
+}
+set_assigned_transition 320 $reset_drivers
+
 # Every unit must be linked to a netlist rather than left as an empty cell
 foreach unit $::env(STA_UNITS) {
   set cell [get_cells -quiet $unit]
@@ -118,19 +134,6 @@ foreach path_end [find_timing_paths -path_delay max -group_path_count 10 \
   puts [path_line [incr index] $path_end]
 }
 
-# Worst path through the boundary of each unit
-puts "Worst path through each unit boundary"
-set index 0
-foreach unit $::env(STA_UNITS) {
-  set paths [find_timing_paths -path_delay max -through [get_pins $unit/*] \
-      -group_path_count 1 -endpoint_path_count 1]
-  if {[llength $paths] == 0} {
-    puts "   $unit: no constrained path"
-  } else {
-    puts [path_line [incr index] [lindex $paths 0]]
-  }
-}
-
 # Endpoints below the margin, counted by the unit that holds them
 set margin [expr {[info exists ::env(STA_MARGIN)] ? $::env(STA_MARGIN) : 174}]
 set limit  [expr {[info exists ::env(STA_PATH_LIMIT)] ? $::env(STA_PATH_LIMIT) : 5000}]
@@ -153,32 +156,46 @@ foreach unit [lsort [dict keys $below]] {
 }
 
 # =============================================================================
-# Boundary paths below the margin
+# Paths through the unit boundaries
 # =============================================================================
 
 # A path that leaves one unit and enters another, or runs between a unit and
 # the top, must meet STA_MARGIN (10 % of the period), because each unit was
-# closed against port delays alone. Every such endpoint below the margin is
-# listed once, worst first, with the units it passes through.
+# closed against port delays alone. One search per unit, the costly step of
+# this script, gives the worst path through its boundary and every endpoint
+# of such a path below the margin, which is listed once, worst first, with
+# the units the path passes through.
+puts "Worst path through each unit boundary"
 set boundary {}
 set seen [dict create]
 set clipped {}
+set index 0
 foreach unit $::env(STA_UNITS) {
   set paths [find_timing_paths -path_delay max -through [get_pins $unit/*] \
-      -slack_max $margin -group_path_count $limit -endpoint_path_count 1 -sort_by_slack]
-  if {[llength $paths] >= $limit} {
+      -group_path_count $limit -endpoint_path_count 1 -sort_by_slack]
+  if {[llength $paths] == 0} {
+    puts "     $unit: no constrained path"
+    continue
+  }
+  puts [path_line [incr index] [lindex $paths 0]]
+  if {[llength $paths] >= $limit && [sta::time_sta_ui [[lindex $paths end] slack]] < $margin} {
     lappend clipped $unit
   }
   foreach path_end $paths {
+    set slack [sta::time_sta_ui [$path_end slack]]
+    if {$slack >= $margin} {
+      break
+    }
     set pins [path_pins $path_end]
     set key  [get_full_name [lindex $pins 0]]
     if {[llength [path_units $pins]] < 2 || [dict exists $seen $key]} {
       continue
     }
     dict set seen $key 1
-    lappend boundary [list [sta::time_sta_ui [$path_end slack]] [path_text $path_end]]
+    lappend boundary [list $slack [path_text $path_end]]
   }
 }
+
 puts "Boundary paths below +$margin ps: [llength $boundary]"
 set index 0
 foreach entry [lsort -real -index 0 $boundary] {
