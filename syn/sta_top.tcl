@@ -39,8 +39,8 @@ set sta_recovery_removal_checks_enabled 0
 
 # The false path leaves the slew of that net, tens of nanoseconds over
 # thousands of reset pins, and the port gates pass it on to the outputs.
-# The net's driver is given the library's maximum transition instead, the
-# worst slew that the buffered net may have after placement.
+# The net's driver is given the maximum transition of the ASAP7 Liberty
+# files (320 ps) instead, the worst slew of the buffered net after placement.
 set reset_drivers {}
 foreach pin [get_pins -of_objects [get_nets $::env(STA_RESET_NET)]] {
   if {[get_property $pin direction] eq "output" && ![get_property $pin is_hierarchical]} {

@@ -264,7 +264,7 @@ sta_top_joins   = $(foreach unit,$(STA_TOP_LINKED),$(if $(filter $(unit)_parts,$
 
 sta-top:
 	@test -n "$(FLOW_HOME)" || { echo "sta-top: FLOW_HOME is not set"; exit 1; }
-	$(if $(sta_top_joins),$(MAKE) --no-print-directory $(sta_top_joins))
+	$(if $(strip $(sta_top_joins)),$(MAKE) --no-print-directory $(strip $(sta_top_joins)))
 	@$(foreach unit,$(STA_TOP_LINKED),test -s $(call sta_top_netlist,$(unit)) || \
 	  { echo "sta-top: FAILED, no netlist of $(unit)"; exit 1; };) true
 	mkdir -p $(STA_TOP_DIR)
