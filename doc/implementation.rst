@@ -369,12 +369,65 @@ fetch's netlist alone and stopped at 3 GB with all four small units.
 6.4 Whole-design timing
 -----------------------
 
-``make sta-top`` was not run on this tree, because the quadtree, predictor,
-neighbor manager and RDO datapath have part netlists only and the linking
-of part netlists into their units is defined for the RDO datapath alone
-(``make rdo-parts``). The last partial run, on an earlier tree with those
-units left open, gave +21.9 ps inside the predictor and +424.0 ps as the
-worst path across a unit boundary.
+``make sta-top`` has not linked the whole design on this tree. The neighbor
+manager and the RDO datapath have no netlist here: ``make
+synth-dy_neighbor_own`` stopped at its 2,400 s limit in ABC, and the output
+stage of the small lane and the three stages of the large lane have no run
+that finished (section 6.5). The partial link below therefore leaves
+``dy_neighbor``, ``dy_pred`` and ``dy_rdo`` open (``STA_TOP_OPEN``) and
+fails as incomplete. It also times quadtree tiles 1 to 3 with the netlist
+of tile 0 (section 3.1), so it is a stand-in for those tiles. Its netlists
+are those of ``make synth-dy_regs``, ``synth-dy_fetch``,
+``synth-dy_pruner``, ``synth-dy_packer``, ``synth-dy_qt_tile`` and
+``synth-dy_quadtree_own`` on this tree.
+
+The following table gives its result.
+
+=========================================  ==========================================
+Item                                       Result
+=========================================  ==========================================
+Units linked                               ``dy_regs``, ``dy_fetch``, ``dy_pruner``,
+                                           ``dy_quadtree`` (joined), ``dy_packer``
+Worst slack                                +54.8 ps, inside each quadtree tile, PU
+                                           engine 2's ``cand_o`` to engine 0's
+                                           ``cand_o``
+Total negative slack                       0.0 ps
+Endpoints below +174 ps                    8, all inside the quadtree tiles
+                                           (+54.8 and +120.7 ps)
+Paths between units below +174 ps          none
+Worst path through a unit boundary         +279.7 ps, ``dy_packer`` (``rows_q``) to
+                                           ``dy_quadtree`` (``lead_rows_q``)
+OpenSTA time and peak memory               728 s, 3.0 GB
+=========================================  ==========================================
+
+The worst path through each boundary is +336.0 ps for ``dy_regs`` (to the
+quadtree's ``lead_rows_q``), +475.7 ps for ``dy_fetch`` (from the tile
+geometry of ``dy_regs``) and +540.0 ps for ``dy_pruner`` (to the fetch).
+The fetch's input path that its own run puts at +171.5 ps (``geom_i``)
+starts at a register of ``dy_regs`` and has +475.7 ps in the link.
+
+The joined predictor was linked alone as well, with every other unit open.
+Its worst path is +296.0 ps, from the own logic's ``x_origin_x_q`` into the
+offset registers of the prediction array, so the array's beat ports, at
++12.6 ps against the port delays of its part run, are not critical in the
+link. OpenSTA took 133 s and 0.9 GB.
+
+OpenSTA took 0.37 GB for ``dy_fetch`` alone (65,000 cells), 2.3 GB for the
+joined quadtree alone (about 695,000 cells) and 3.0 GB for the link above
+(about 922,000 cells). The whole design, about 2.4 million cells, is
+therefore expected to need about 8 GB, within the 9 GB of
+``STA_TOP_MEMORY`` but only while that much is free beside the other jobs.
+If it does not load, the units' interiors can be left out of the boundary
+timing by linking pairs of units that exchange signals, each pair with the
+others open, because a path between units starts and ends at registers of
+the two units it joins.
+
+Before the reset net's slew was held at 320 ps (section 3), the same link
+gave −49.4 ps from the packer's ``count_o`` register to ``rec_req_o`` and
+−46.3 ps to ``syn_req_o``. The AND gate of the top's port gating passed on
+the 17 ns slew of the unbuffered reset net, and the output buffer behind it
+took 1,030 ps. With the slew held, no endpoint at the top's ports is below
++174 ps in the link.
 
 6.5 RDO datapath parts
 ----------------------
