@@ -241,7 +241,8 @@ size-%:
 # STA_TOP_MEMORY kB of virtual memory, 9 GB while a layout runs beside it.
 # Units named in STA_TOP_OPEN are left as empty cells, paths through them
 # are not timed, and the run then fails as incomplete after its report. A
-# path between units below STA_MARGIN ps also fails the run.
+# path between units below STA_MARGIN ps also fails the run, as does any
+# other cell that the link leaves empty.
 STA_TOP_UNITS  ?= dy_regs dy_fetch dy_pruner dy_neighbor dy_pred dy_rdo dy_quadtree dy_packer
 STA_TOP_OPEN   ?=
 STA_TOP_LINKED  = $(filter-out $(STA_TOP_OPEN),$(STA_TOP_UNITS))
@@ -294,6 +295,10 @@ sta-top:
 	  test $$status -eq 0 || { tail -5 $(STA_TOP_DIR)/sta.rpt; echo "sta-top: FAILED, OpenSTA error $$status"; exit 1; }
 	@grep -v '^Warning' $(STA_TOP_DIR)/sta.rpt | sed -n '1,/^Boundary paths below/p' | sed '$$d'
 	@grep -q '^worst slack max' $(STA_TOP_DIR)/sta.rpt || { echo "sta-top: FAILED, no slack line"; exit 1; }
+	@grep 'Creating black box' $(STA_TOP_DIR)/sta.rpt | \
+	  grep -v -e '^$$' $(foreach unit,$(STA_TOP_OPEN),-e 'module $(unit) not found') > $(STA_TOP_DIR)/black_boxes.txt; \
+	  test ! -s $(STA_TOP_DIR)/black_boxes.txt || \
+	  { echo "sta-top: FAILED, cells without a netlist:"; cat $(STA_TOP_DIR)/black_boxes.txt; exit 1; }
 	@sed -n '/^Boundary paths below/,/^Startpoint/p' $(STA_TOP_DIR)/sta.rpt | sed '$$d' | head -60
 	@grep -q '^Boundary paths below' $(STA_TOP_DIR)/sta.rpt || { echo "sta-top: FAILED, no boundary list"; exit 1; }
 	@test -z "$(STA_TOP_OPEN)" || { echo "sta-top: INCOMPLETE, not linked: $(STA_TOP_OPEN)"; exit 1; }
