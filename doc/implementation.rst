@@ -173,7 +173,9 @@ A unit that has a whole run is linked from it instead, for example with
 A module defined in two netlists fails the run before the link, because
 OpenSTA would keep only one of them. The slang front end names every
 submodule after its instance path under the unit, and the joins rename
-their parts apart, so no two netlists share a module name.
+their parts apart, so no two netlists share a module name. OpenSTA leaves
+an instance of an undefined module empty with a warning, so such an
+instance also fails the run unless it is an open unit.
 
 The report gives the worst slack, the total negative slack, the ten worst
 endpoints and the worst path through the boundary of each unit. It then
