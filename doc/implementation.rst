@@ -408,6 +408,34 @@ geometry of ``dy_regs``) and +540.0 ps for ``dy_pruner`` (to the fetch).
 The fetch's input path that its own run puts at +171.5 ps (``geom_i``)
 starts at a register of ``dy_regs`` and has +475.7 ps in the link.
 
+A second partial link joined the neighbor manager (``make
+synth-dy_neighbor_own``, 2,483 s under a 5,400 s limit, and the four slot
+runs) and linked it with the quadtree, the pruner and the predictor, with
+``dy_regs``, ``dy_fetch``, ``dy_packer`` and ``dy_rdo`` open. It took 404 s
+and 4.4 GB. Its worst slack is the same +54.8 ps inside the quadtree
+tiles, but 1,374 endpoints of paths between units are below +174 ps, all
+launched in the quadtree, as the following table gives.
+
+==========================================================  =========  ==========
+Launching register in each quadtree tile, and endpoints     Endpoints  Worst (ps)
+==========================================================  =========  ==========
+``u_link.commit_valid_o`` to the neighbor tiles'            1,087      +73.8
+``diag_c_o`` and ``diag_y_o``
+``u_link.open_hold_q`` to the neighbor's capture and        252        +105.3
+line-queue registers
+``u_chroma.state_q`` to the neighbor's registers            26         +119.1
+``u_chroma.state_q`` through the neighbor to the pruner's   9          +148.9
+candidate RAM read data
+==========================================================  =========  ==========
+
+The commit and open requests of the four tiles are registered in each
+tile, but the quadtree's own logic selects among them combinationally
+before they leave the unit, and the neighbor manager uses them a deep cone
+further. The last row passes through the neighbor manager from its open
+port to the pruner, the port-to-port path of its own run (−36.2 ps). The
+neighbor's reference responses reach the predictor's ``x_beat_q`` at
++426.9 ps, against +4.2 ps at ``ref_rsp_i`` in the predictor's own run.
+
 The joined predictor was linked alone as well, with every other unit open.
 Its worst path is +296.0 ps, from the own logic's ``x_origin_x_q`` into the
 offset registers of the prediction array, so the array's beat ports, at
@@ -416,8 +444,9 @@ link. OpenSTA took 133 s and 0.9 GB.
 
 OpenSTA took 0.37 GB for ``dy_fetch`` alone (65,000 cells), 2.3 GB for the
 joined quadtree alone (about 695,000 cells) and 3.0 GB for the link above
-(about 922,000 cells). The whole design, about 2.4 million cells, is
-therefore expected to need about 8 GB, within the 9 GB of
+(about 922,000 cells) and 4.4 GB for the second link (about 1.46 million
+cells). The whole design, about 2.4 million cells, is therefore expected
+to need about 7.5 GB, within the 9 GB of
 ``STA_TOP_MEMORY`` but only while that much is free beside the other jobs.
 If it does not load, the units' interiors can be left out of the boundary
 timing by linking pairs of units that exchange signals, each pair with the
