@@ -372,10 +372,11 @@ fetch's netlist alone and stopped at 3 GB with all four small units.
 -----------------------
 
 ``make sta-top`` has not linked the whole design on this tree. The neighbor
-manager and the RDO datapath have no netlist here: ``make
-synth-dy_neighbor_own`` stopped at its 2,400 s limit in ABC, and the output
-stage of the small lane and the three stages of the large lane have no run
-that finished (section 6.5). The partial link below therefore leaves
+manager's own logic finished only under a 5,400 s limit (``make
+synth-dy_neighbor_own`` stopped at the default 2,400 s in ABC), and the
+output stage of the small lane and the three stages of the large lane of
+the RDO datapath have no run that finished (section 6.5). The first
+partial link below therefore leaves
 ``dy_neighbor``, ``dy_pred`` and ``dy_rdo`` open (``STA_TOP_OPEN``) and
 fails as incomplete. It also times quadtree tiles 1 to 3 with the netlist
 of tile 0 (section 3.1), so it is a stand-in for those tiles. Its netlists
@@ -444,16 +445,16 @@ link. OpenSTA took 133 s and 0.9 GB.
 
 OpenSTA took 0.37 GB for ``dy_fetch`` alone (65,000 cells), 2.3 GB for the
 joined quadtree alone (about 695,000 cells) and 3.0 GB for the link above
-(about 922,000 cells) and 4.4 GB for the second link (about 1.46 million
+(about 922,000 cells), and 4.4 GB for the second link (about 1.46 million
 cells). The whole design, about 2.4 million cells, is therefore expected
 to need about 7.5 GB, within the 9 GB of
 ``STA_TOP_MEMORY`` but only while that much is free beside the other jobs.
-If it does not load, the units' interiors can be left out of the boundary
-timing by linking pairs of units that exchange signals, each pair with the
-others open, because a path between units starts and ends at registers of
-the two units it joins.
+If it does not load, the boundary paths can be timed in links of a few
+units with the others open, as above, so that the units of every path
+between units (two, or three where a path runs through a unit from port to
+port) are linked together at least once.
 
-Before the reset net's slew was held at 320 ps (section 3), the same link
+Before the reset net's slew was held at 320 ps (section 3), the first link
 gave −49.4 ps from the packer's ``count_o`` register to ``rec_req_o`` and
 −46.3 ps to ``syn_req_o``. The AND gate of the top's port gating passed on
 the 17 ns slew of the unbuffered reset net, and the output buffer behind it
