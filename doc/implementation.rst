@@ -119,20 +119,77 @@ times it from the unit netlists of ``make synth``. Yosys synthesizes the
 top's own logic (the reset synchronizer and the port gating) with every
 unit as a black box under the unit's module name (``syn/top_own.tcl``).
 OpenSTA then reads the Liberty files, the top's netlist and each unit's
-netlist, links ``dy_imd_10b`` hierarchically, and reads the constraints
-(``syn/sta_top.tcl``).
+netlist, links ``dy_imd_10b`` hierarchically, reads the constraints and
+writes the report (``syn/sta_top.tcl``).
+
+3.1 Units joined from parts
+---------------------------
+
+The quadtree controller, the predictor, the neighbor manager and the RDO
+datapath have no whole run on this machine, so ``make sta-top`` first joins
+each of them from the part runs of section 2 into one netlist, in the run
+folder ``<unit>_parts``. The joins are given in the following table.
+
+===============  ====================  ===================================================
+Unit             Join                  Runs joined
+===============  ====================  ===================================================
+``dy_quadtree``  ``make qt-parts``     ``dy_quadtree_own``, ``dy_qt_tile``,
+                                       ``dy_qt_tile_1``, ``dy_qt_tile_2``, ``dy_qt_tile_3``
+``dy_pred``      ``make pred-parts``   ``dy_pred_own``, ``dy_pred_array``
+``dy_neighbor``  ``make nbr-parts``    ``dy_neighbor_own``, ``dy_nbr_slot_8``,
+                                       ``dy_nbr_slot_16``, ``dy_nbr_slot_32``,
+                                       ``dy_nbr_slot_64``
+``dy_rdo``       ``make rdo-parts``    ``dy_rdo_own``, ``dy_rdo_lane_small_own``,
+                                       ``dy_rdo_lane_large_own``, the load, column and
+                                       output stages of each lane, ``dy_rdo_fast``
+===============  ====================  ===================================================
+
+Every part netlist has its modules renamed with a prefix of its own
+(``syn/netlist_rename.py``), and each black-box instance of an own-logic run
+is given the module of the part run that has its parameters, chosen by
+instance name. A join fails if a rule matches no instance or if an instance
+of the black box is left without a part. The black box has lost its
+parameters in the own-logic run (section 2), so a part links by module name
+and ports alone. Its run must therefore be made with exactly the parameters
+of the instance. The slang front end ignores a top parameter that the module
+does not declare, so ``make synth-check`` fails on a run whose module,
+parameter or black box is not declared in ``rtl/``.
+
+The tile number of a quadtree tile sets the tile field of each request it
+sends and the constant of each tile compare on the responses, so each tile
+has a run of its own (``QT_TILE_RUNS``). With
+``QT_TILE_RUNS="dy_qt_tile dy_qt_tile dy_qt_tile dy_qt_tile"`` the netlist
+of tile 0 stands for all four. Its timing then differs from that of tiles 1
+to 3 only in those constants, and such a run must be reported as a stand-in.
+The reference slots of the neighbor manager have the span 8 << l at luma
+level l and 32 for chroma, one run per span.
+
+A unit that has a whole run is linked from it instead, for example with
+``sta_top_run_dy_neighbor=dy_neighbor``.
+
+3.2 Checks and report
+---------------------
 
 A module defined in two netlists fails the run before the link, because
 OpenSTA would keep only one of them. The slang front end names every
-submodule after its instance path under the unit, so unit netlists do not
-share module names.
+submodule after its instance path under the unit, and the joins rename
+their parts apart, so no two netlists share a module name. OpenSTA leaves
+an instance of an undefined module empty with a warning, so such an
+instance also fails the run unless it is an open unit.
 
 The report gives the worst slack, the total negative slack, the ten worst
-endpoints and the worst path through the boundary of each unit. A path is
-marked as crossing when its pins lie in more than one unit or in a unit and
-the top. ``STA_SYNTH_DIR`` selects the folder of synth runs, and units named
-in ``STA_TOP_OPEN`` are left unlinked, in which case the run reports what it
-could time and fails as incomplete.
+endpoints and the worst path through the boundary of each unit. It then
+lists every endpoint below +174 ps (``STA_MARGIN``) of a path that runs
+from one unit into another, or between a unit and the top, with its start
+point, its end point and the units it passes through, worst first. Each
+unit was closed against port delays of 30 % of the period (section 1), so
+such a path must meet the margin, and the unit that launches it registers
+its output. One such path fails the run, as does a negative worst slack.
+
+``STA_SYNTH_DIR`` selects the folder of synth runs. Units named in
+``STA_TOP_OPEN`` are left unlinked, in which case the run reports what it
+could time and fails as incomplete. OpenSTA runs under ``STA_TOP_MEMORY``
+kB of virtual memory, 9 GB by default.
 
 4 Layout
 ========
@@ -403,12 +460,95 @@ one cycle.
 6.4 Whole-design timing
 -----------------------
 
-``make sta-top`` was not run on this tree, because the quadtree, predictor,
-neighbor manager and RDO datapath have part netlists only and the linking
-of part netlists into their units is defined for the RDO datapath alone
-(``make rdo-parts``). The last partial run, on an earlier tree with those
-units left open, gave +21.9 ps inside the predictor and +424.0 ps as the
-worst path across a unit boundary.
+``make sta-top`` has not linked the whole design on this tree. The neighbor
+manager's own logic finished only under a 5,400 s limit (``make
+synth-dy_neighbor_own`` stopped at the default 2,400 s in ABC), and the
+output stage of the small lane and the three stages of the large lane of
+the RDO datapath have no run that finished (section 6.5). The first
+partial link below therefore leaves
+``dy_neighbor``, ``dy_pred`` and ``dy_rdo`` open (``STA_TOP_OPEN``) and
+fails as incomplete. It also times quadtree tiles 1 to 3 with the netlist
+of tile 0 (section 3.1), so it is a stand-in for those tiles. Its netlists
+are those of ``make synth-dy_regs``, ``synth-dy_fetch``,
+``synth-dy_pruner``, ``synth-dy_packer``, ``synth-dy_qt_tile`` and
+``synth-dy_quadtree_own`` on this tree.
+
+The following table gives its result.
+
+=========================================  ==========================================
+Item                                       Result
+=========================================  ==========================================
+Units linked                               ``dy_regs``, ``dy_fetch``, ``dy_pruner``,
+                                           ``dy_quadtree`` (joined), ``dy_packer``
+Worst slack                                +54.8 ps, inside each quadtree tile, PU
+                                           engine 2's ``cand_o`` to engine 0's
+                                           ``cand_o``
+Total negative slack                       0.0 ps
+Endpoints below +174 ps                    8, all inside the quadtree tiles
+                                           (+54.8 and +120.7 ps)
+Paths between units below +174 ps          none
+Worst path through a unit boundary         +279.7 ps, ``dy_packer`` (``rows_q``) to
+                                           ``dy_quadtree`` (``lead_rows_q``)
+OpenSTA time and peak memory               728 s, 3.0 GB
+=========================================  ==========================================
+
+The worst path through each boundary is +336.0 ps for ``dy_regs`` (to the
+quadtree's ``lead_rows_q``), +475.7 ps for ``dy_fetch`` (from the tile
+geometry of ``dy_regs``) and +540.0 ps for ``dy_pruner`` (to the fetch).
+The fetch's input path that its own run puts at +171.5 ps (``geom_i``)
+starts at a register of ``dy_regs`` and has +475.7 ps in the link.
+
+A second partial link joined the neighbor manager (``make
+synth-dy_neighbor_own``, 2,483 s under a 5,400 s limit, and the four slot
+runs) and linked it with the quadtree, the pruner and the predictor, with
+``dy_regs``, ``dy_fetch``, ``dy_packer`` and ``dy_rdo`` open. It took 404 s
+and 4.4 GB. Its worst slack is the same +54.8 ps inside the quadtree
+tiles, but 1,374 endpoints of paths between units are below +174 ps, all
+launched in the quadtree, as the following table gives.
+
+==========================================================  =========  ==========
+Launching register in each quadtree tile, and endpoints     Endpoints  Worst (ps)
+==========================================================  =========  ==========
+``u_link.commit_valid_o`` to the neighbor tiles'            1,087      +73.8
+``diag_c_o`` and ``diag_y_o``
+``u_link.open_hold_q`` to the neighbor's capture and        252        +105.3
+line-queue registers
+``u_chroma.state_q`` to the neighbor's registers            26         +119.1
+``u_chroma.state_q`` through the neighbor to the pruner's   9          +148.9
+candidate RAM read data
+==========================================================  =========  ==========
+
+The commit and open requests of the four tiles are registered in each
+tile, but the quadtree's own logic selects among them combinationally
+before they leave the unit, and the neighbor manager uses them a deep cone
+further. The last row passes through the neighbor manager from its open
+port to the pruner, the port-to-port path of its own run (−36.2 ps). The
+neighbor's reference responses reach the predictor's ``x_beat_q`` at
++426.9 ps, against +4.2 ps at ``ref_rsp_i`` in the predictor's own run.
+
+The joined predictor was linked alone as well, with every other unit open.
+Its worst path is +296.0 ps, from the own logic's ``x_origin_x_q`` into the
+offset registers of the prediction array, so the array's beat ports, at
++12.6 ps against the port delays of its part run, are not critical in the
+link. OpenSTA took 133 s and 0.9 GB.
+
+OpenSTA took 0.37 GB for ``dy_fetch`` alone (65,000 cells), 2.3 GB for the
+joined quadtree alone (about 695,000 cells) and 3.0 GB for the link above
+(about 922,000 cells), and 4.4 GB for the second link (about 1.46 million
+cells). The whole design, about 2.4 million cells, is therefore expected
+to need about 7.5 GB, within the 9 GB of
+``STA_TOP_MEMORY`` but only while that much is free beside the other jobs.
+If it does not load, the boundary paths can be timed in links of a few
+units with the others open, as above, so that the units of every path
+between units (two, or three where a path runs through a unit from port to
+port) are linked together at least once.
+
+Before the reset net's slew was held at 320 ps (section 3), the first link
+gave −49.4 ps from the packer's ``count_o`` register to ``rec_req_o`` and
+−46.3 ps to ``syn_req_o``. The AND gate of the top's port gating passed on
+the 17 ns slew of the unbuffered reset net, and the output buffer behind it
+took 1,030 ps. With the slew held, no endpoint at the top's ports is below
++174 ps in the link.
 
 6.5 RDO datapath parts
 ----------------------
