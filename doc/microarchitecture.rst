@@ -138,16 +138,27 @@ The neighbor manager relies on the following order from the quadtree.
   open, and ``ctu_ctx`` must hold the new CTU when that first open arrives.
 * Chroma opens and commits of a tile arrive in region order. Chroma of a
   CTU's last region can overlap luma of the next CTU.
-* A commit and an open of one tile in the same cycle apply the commit first.
+* A commit and a held open of one tile in the same cycle apply the commit
+  first.
 
-An open is captured in three stages (gather, substitution, filters and slot
-write). ``open_done`` is pulsed in the second stage, one cycle before the
-slots are written. A pass started on ``open_done`` must therefore read its
-slot two cycles after ``open_done`` or later, which the scheduler's
-slot-ready register and pass output register provide. The assertions
-``a_ref_after_done`` and ``a_ref_after_write`` check that no slot is read in
-either of the two cycles. The next open of the tile may arrive in the cycle
-after ``open_done``.
+An accepted open is held in ``held_q``, and ``open_ready_o`` is low while it
+is there. The held open is captured one cycle after its accept or later,
+once the CTU change that it may need has finished and no commit of its tile
+is offered. The capture runs in three stages (gather, substitution, filters
+and slot write). ``open_done`` is pulsed in the second stage, one cycle
+before the slots are written, so it follows the accept by two cycles or
+more. A pass started on ``open_done`` must read its slot two cycles after
+``open_done`` or later, which the scheduler's slot-ready register and pass
+output register provide. The assertions ``a_ref_after_done`` and
+``a_ref_after_write`` check that no slot is read in either of the two
+cycles. The next open of any tile can be accepted in the cycle after the
+held open is captured.
+
+The pruner read of a held luma open is issued in every cycle in which the
+open is held, because the held open does not change and the answer of the
+read in the capture cycle is the one taken in the third stage. Commits are
+accepted only while no CTU change is in progress in any tile, which keeps
+the commit port off ``commit_ready_o``.
 
 Every luma candidate list has six entries. Planar and DC are entries 0 and
 1, and entries 2 to 5 are filled from the 18 further offers of the
@@ -234,27 +245,23 @@ been issued, so the pruner's ready already shows the claim by then.
 2.5 Paths from input to output
 ------------------------------
 
-A few handshakes of the neighbor manager and the predictor pass through the
-unit without a register, because the partner expects the answer in the same
-cycle. The following table lists every such path of ``dy_neighbor``,
-``dy_pred`` and ``dy_pruner`` and the units that the path crosses at the top
-level. The pruner has none.
+No combinational path runs from an input of ``dy_neighbor``, ``dy_pred`` or
+``dy_pruner`` to one of its outputs. The following table lists the registers
+that drive the handshake outputs of the neighbor manager and the predictor,
+and the cycle that each adds.
 
-=====================================  ===================  ==========================
-Path                                   Unit                 Units crossed
-=====================================  ===================  ==========================
-``open_i``, ``commit_i``,              ``dy_neighbor``      quadtree, neighbor manager,
-``commit_valid_i`` to                                       quadtree
-``open_ready_o``
-the same and ``open_valid_i`` to       ``dy_neighbor``      quadtree, neighbor manager,
-``prune_valid_o``, ``open_i`` to                            pruner (read address of
-``prune_rd_o``                                              the candidate store RAMs)
-``commit_i`` to ``commit_ready_o``     ``dy_neighbor``      quadtree, neighbor manager,
-                                                            quadtree
-``pass_valid_i``, ``pass_i`` to        ``dy_pred``          scheduler output register,
-``ref_req_valid_o``, ``ref_req_o``                          predictor, neighbor manager
-                                                            (slot read into ``ref_q``)
-=====================================  ===================  ==========================
+==============================  =====================================  ======================
+Output                          Driven by                              Cost
+==============================  =====================================  ======================
+``open_ready_o``                ``held_valid_q``, ``alive_q``          one cycle per open
+``prune_valid_o``,              ``held_valid_q``, ``held_q``           none, the read is
+``prune_rd_o``                                                         repeated while held
+``commit_ready_o``              ``alive_q``, line buffer state         commits wait during a
+                                (``dy_nbr_line``)                      CTU change of any tile
+``ref_req_valid_o``,            ``request_valid_q``,                   one cycle per pass
+``ref_req_o``                   ``request_pass_q``,
+                                ``request_slot_q`` (``dy_pred``)
+==============================  =====================================  ======================
 
 3 Flow of one PU
 ================
@@ -555,9 +562,10 @@ Candidate store    ``dy_ram_1r1w``   one array per block size, per tile two
 6 Predictor Pipeline
 ====================
 
-The predictor takes one pass at a time. The scheduler's pass reads its
-reference set in the accept cycle, and the context is built from it in the
-next cycle. The context of a pass holds its projected main reference (98
+The predictor takes one pass at a time. An accepted pass is registered with
+its slot number, its reference set is read from that register in the next
+cycle, and the context is built from the neighbor manager's response
+register one cycle later. The context of a pass holds its projected main reference (98
 samples, indices −32 to 65), the short reference of the second 4×4
 candidate, the decoded modes, the DC partial sums and the mode-bit weights. A
 context starts in its build cycle when the issue stage is free and the start
@@ -645,8 +653,8 @@ Last prediction write, latest      10      10
 =================================  ======  ==============
 
 The predictor unit test ``quad_stream`` (``make test-unit-pred-8b`` and
-``-10b``) checks that each 4×4 shortlist leaves 11 cycles after the accept of
-its last pass, one build cycle and the ten of the table.
+``-10b``) checks that each 4×4 shortlist leaves 12 cycles after the accept of
+its last pass, one read cycle, one build cycle and the ten of the table.
 
 The predictor-busy output is high in the index stage of every beat, which is
 the cycle after the beat issues.
@@ -958,6 +966,10 @@ Block SATD (``dy_satd``)            eight partial sums of eight, the last  none
 λ times bits in the rate unit       the slot's λ is registered with its    none
 (``dy_rdo_rate``)                   mode bits, a stage ahead of the
                                     multiply
+Open to the pruner read and the     the open is held in a register and     one cycle per open
+open ready (``dy_neighbor``)        captured from there (section 2.3)
+Pass to the reference read          the pass and its slot are registered   one cycle per pass
+(``dy_pred``)                       and the read leaves from there
 ==================================  =====================================  ========================
 
 An offered open is always accepted later, and its tile has no pass on the

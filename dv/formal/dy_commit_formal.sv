@@ -30,6 +30,7 @@ module dy_commit_formal
 
     // Neighbor manager
     input logic                      open_ready_i,
+    input logic                      capture_wait_i,
     input logic [NumLevels-1:0][2:0] cand_num_i,
     input logic                      commit_ready_i,
 
@@ -87,6 +88,7 @@ module dy_commit_formal
   logic                                            open_valid;
   dy_nbr_open_t                                    open;
   logic                                            open_fire;
+  logic                                            open_held_q;
   logic                                            open_done_q;
   logic                                            commit_valid;
   dy_nbr_commit_t                                  commit;
@@ -180,12 +182,19 @@ module dy_commit_formal
   assign open_fire   = open_valid && open_ready_i;
   assign commit_fire = commit_valid && commit_ready_i;
 
-  // The reference capture answers exactly one cycle after the open
+  // An accepted open is held for one cycle or more, as long as
+  // capture_wait_i keeps it there, and its done follows the capture
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      open_held_q <= 1'b0;
       open_done_q <= 1'b0;
     end else begin
-      open_done_q <= open_fire;
+      open_done_q <= open_held_q && !capture_wait_i;
+      if (open_fire) begin
+        open_held_q <= 1'b1;
+      end else if (!capture_wait_i) begin
+        open_held_q <= 1'b0;
+      end
     end
   end
 
@@ -565,15 +574,21 @@ module dy_commit_formal
 
   always @* begin
     if (started_q && rst_ni) begin
-      h_wait : assert ((walk_state == StOpenWait) == open_done_q);
+      h_wait : assert ((walk_state == StOpenWait) == (open_held_q || open_done_q));
+      h_held : assert (!(open_held_q && open_done_q));
+      h_held_write : assert (!(open_held_q || open_done_q) || !slot_write_q);
+      h_held_ready :
+      assert (!(open_held_q || open_done_q)
+              || ((slot_ready & NumRefSlots'((5'd2 << walk_open_level) - 5'd1)) == '0));
       h_mask :
-      assert (!open_done_q
+      assert (!(open_held_q || open_done_q)
                       || (u_sched.open_mask_q[0]
                           == NumRefSlots'((5'd2 << walk_open_level) - 5'd1)));
       h_lock : assert ((u_sched.lock_q & (u_sched.lock_q - 1'b1)) == '0);
       h_chroma : assert (slot_ready[SlotCr:SlotCb] == '0);
       h_offer_written : assert (!pass_valid || slot_written_q[pass.level]);
-      h_done_level : assert (!open_done_q || (done_level_q == walk_open_level));
+      h_done_level :
+      assert (!(open_held_q || open_done_q) || (done_level_q == walk_open_level));
       h_offer :
       assert (!pass_valid
                        || ((pass.tile == '0) && (pass.plane == PlaneY)
@@ -581,6 +596,9 @@ module dy_commit_formal
                            && (pass.x4 == slot_x4_q[pass.level])
                            && (pass.y4 == slot_y4_q[pass.level])));
       for (int l = 0; l < NumLevels; l++) begin
+        if ((open_held_q || open_done_q) && (l <= int'(walk_open_level))) begin
+          assert (!slot_written_q[l] && slot_seen_q[l]);
+        end
         assert (!slot_ready[l] || slot_seen_q[l]);
         assert (!slot_ready[l] || slot_written_q[l] || (slot_write_q && (l <= int'(write_level_q))));
         assert (!slot_seen_q[l] || !watch_in_picture || committed_q || (watch_z >= 9'(zscan(

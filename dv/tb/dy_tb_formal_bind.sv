@@ -32,30 +32,47 @@ module dy_tb_formal_bind
   // Neighbor manager
   // ===========================================================================
 
+  // An accepted open is held in the neighbor manager and captured from there
+  logic                capture_fire;
+  dy_nbr_open_t        capture_open;
   logic [NumTiles-1:0] done_due_q;
   logic [NumTiles-1:0] luma_done_q;
+  logic                held_q;
+
+  assign capture_fire = u_neighbor.open_fire;
+  assign capture_open = u_neighbor.held_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       done_due_q  <= '0;
       luma_done_q <= '0;
+      held_q      <= 1'b0;
     end else begin
       done_due_q  <= '0;
       luma_done_q <= '0;
+      if (capture_fire) begin
+        done_due_q[capture_open.tile]  <= 1'b1;
+        luma_done_q[capture_open.tile] <= !capture_open.chroma;
+        held_q                         <= 1'b0;
+      end
       if (open_fire_i) begin
-        done_due_q[open_i.tile]  <= 1'b1;
-        luma_done_q[open_i.tile] <= !open_i.chroma;
+        held_q <= 1'b1;
       end
     end
   end
 
-  // The capture answers exactly one cycle after its open
+  // One open is held at a time, it is captured one cycle or more after its
+  // accept, and the capture answers exactly one cycle later
+  a_nbr_capture_held :
+  assert property (capture_fire |-> held_q);
+  a_nbr_accept_free :
+  assert property (open_fire_i |-> !held_q);
   a_nbr_done_next :
   assert property (open_done_i == done_due_q);
 
-  // An open never shares its cycle with a commit of its own tile
+  // A capture never shares its cycle with a commit of its own tile
   a_nbr_open_commit :
-  assert property (!(open_fire_i && commit_fire_i && (open_i.tile == commit_i.tile)));
+  assert property (!(capture_fire && commit_fire_i && (capture_open.tile == commit_i.tile)));
 
   // ===========================================================================
   // Committed luma blocks per tile
@@ -242,7 +259,9 @@ module dy_tb_formal_bind
     logic       walk_busy;
     logic       nbr_open_fire;
     logic       nbr_commit_fire;
+    logic       walk_held_q;
     logic       walk_done_due_q;
+    logic       walk_capture;
     logic [2:0] next_region_q;
     logic [3:0] present;
 
@@ -252,6 +271,7 @@ module dy_tb_formal_bind
                            && u_quadtree.g_tile[t].u_tile.u_walk.commit_ready_i;
     assign walk_busy = u_quadtree.g_tile[t].u_tile.u_walk.state_q != '0;
     assign nbr_open_fire = open_fire_i && (open_i.tile == dy_tile_t'(t)) && !open_i.chroma;
+    assign walk_capture = capture_fire && (capture_open.tile == dy_tile_t'(t)) && !capture_open.chroma;
     assign nbr_commit_fire  = commit_fire_i && (commit_i.tile == dy_tile_t'(t))
                            && (commit_i.plane == PlaneY);
 
@@ -266,10 +286,16 @@ module dy_tb_formal_bind
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
+        walk_held_q     <= 1'b0;
         walk_done_due_q <= 1'b0;
         next_region_q   <= '0;
       end else begin
-        walk_done_due_q <= walk_open_fire;
+        walk_done_due_q <= walk_capture;
+        if (walk_open_fire) begin
+          walk_held_q <= 1'b1;
+        end else if (walk_capture) begin
+          walk_held_q <= 1'b0;
+        end
         if (ctu_start_i[t]) begin
           next_region_q <= '0;
         end else if (u_quadtree.g_tile[t].u_tile.u_walk.region_start_i) begin
@@ -285,6 +311,8 @@ module dy_tb_formal_bind
     assert property (walk_open_fire |-> (open_i.level == u_quadtree.g_tile[t].u_tile.u_walk.open_o.level)
                                         && (open_i.x4 == u_quadtree.g_tile[t].u_tile.u_walk.open_o.x4)
                                         && (open_i.y4 == u_quadtree.g_tile[t].u_tile.u_walk.open_o.y4));
+    a_walk_capture_held :
+    assert property (walk_capture |-> walk_held_q);
     a_walk_done_next :
     assert property (u_quadtree.g_tile[t].u_tile.u_walk.open_done_i == walk_done_due_q);
     a_walk_commit_direct :

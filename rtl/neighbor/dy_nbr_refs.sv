@@ -26,9 +26,7 @@ module dy_nbr_refs
     input dy_mode_t                      mode_b_i,
 
     // Pruner modes of the blocks at a luma open, two cycles later
-    output logic          prune_valid_o,
-    output dy_prune_rd_t  prune_rd_o,
-    input  dy_prune_rsp_t prune_rsp_i,
+    input dy_prune_rsp_t prune_rsp_i,
 
     output logic [NumTiles-1:0] open_done_o,
 
@@ -263,11 +261,6 @@ module dy_nbr_refs
 
   // The pruner answers in the reference stage. A 4x4 PU takes the modes of
   // its 8x8 block.
-  assign prune_valid_o   = open_fire_i && !open_i.chroma;
-  assign prune_rd_o.tile = open_i.tile;
-  assign prune_rd_o.x4   = open_i.x4;
-  assign prune_rd_o.y4   = open_i.y4;
-
   // The slots keep the offers and their fresh flags, and the list is
   // compacted at the read port. Compacting before the slot write would put
   // the whole list behind the pruner answer in one cycle.
@@ -397,6 +390,10 @@ module dy_nbr_refs
   end
 
   assign ref_rsp_o = ref_q;
+
+  // The pruner read of the open leaves from the front end
+  logic unused_position;
+  assign unused_position = ^{open_i.x4, open_i.y4};
 
 `ifndef SYNTHESIS
   // ===========================================================================

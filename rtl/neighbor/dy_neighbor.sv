@@ -60,6 +60,8 @@ module dy_neighbor
 
   // Front end
   logic                                                             alive_q;
+  logic                                                             held_valid_q;
+  dy_nbr_open_t                                                     held_q;
   logic          [            1:0]                                  open_region;
   logic                                                             open_needs_switch;
   logic                                                             open_blocked;
@@ -116,28 +118,51 @@ module dy_neighbor
   // Front end
   // ===========================================================================
 
-  // A commit and an open of one tile in the same cycle take the commit
-  // first, so the capture sees the committed block.
-  assign open_region = {open_i.y4[2], open_i.x4[2]};
-  assign open_needs_switch = open_i.chroma
-                           ? (!chroma_started[open_i.tile]
-                              || (open_region < chroma_region[open_i.tile]))
-                           : luma_pending[open_i.tile];
-  assign open_blocked = commit_valid_i && (commit_i.tile == open_i.tile);
+  // An accepted open waits in held_q, and both ready outputs come from
+  // registers, to keep every input port off the outputs. A commit and the
+  // held open of one tile in the same cycle take the commit first, so the
+  // capture sees the committed block.
+  assign open_region = {held_q.y4[2], held_q.x4[2]};
+  assign open_needs_switch = held_q.chroma
+                           ? (!chroma_started[held_q.tile]
+                              || (open_region < chroma_region[held_q.tile]))
+                           : luma_pending[held_q.tile];
+  assign open_blocked = commit_valid_i && (commit_i.tile == held_q.tile);
 
-  assign open_ready_o = alive_q && line_idle && !open_needs_switch && !open_blocked;
-  assign open_fire = open_valid_i && open_ready_o;
-  assign switch_start = alive_q && line_idle && open_valid_i && open_needs_switch && !open_blocked;
-  assign commit_ready_o = alive_q && !(!line_idle && (commit_i.tile == switch_tile));
+  assign open_ready_o = alive_q && !held_valid_q;
+  assign open_fire = held_valid_q && line_idle && !open_needs_switch && !open_blocked;
+  assign switch_start = held_valid_q && line_idle && open_needs_switch && !open_blocked;
+  assign commit_ready_o = alive_q && line_idle;
   assign commit_fire = commit_valid_i && commit_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      alive_q <= 1'b0;
+      alive_q      <= 1'b0;
+      held_valid_q <= 1'b0;
     end else begin
       alive_q <= 1'b1;
+      if (open_valid_i && open_ready_o) begin
+        held_valid_q <= 1'b1;
+      end else if (open_fire) begin
+        held_valid_q <= 1'b0;
+      end
     end
   end
+
+  always_ff @(posedge clk_i) begin
+    if (open_valid_i && open_ready_o) begin
+      held_q <= open_i;
+    end
+  end
+
+  // The pruner read is repeated in every cycle in which a luma open is held,
+  // and the answer to the read of the fire cycle is taken two cycles later.
+  // Issuing it on the fire alone would put the commit port on the path to the
+  // pruner.
+  assign prune_valid_o   = held_valid_q && !held_q.chroma;
+  assign prune_rd_o.tile = held_q.tile;
+  assign prune_rd_o.x4   = held_q.x4;
+  assign prune_rd_o.y4   = held_q.y4;
 
   // ===========================================================================
   // CTU frames and picture line buffer
@@ -150,7 +175,7 @@ module dy_neighbor
       .start_i         (start_i),
       .ctu_ctx_i       (ctu_ctx_i),
       .ctu_start_i     (ctu_start_i),
-      .open_i          (open_i),
+      .open_i          (held_q),
       .open_fire_i     (open_fire),
       .switch_start_i  (switch_start),
       .commit_fire_i   (commit_fire),
@@ -209,25 +234,25 @@ module dy_neighbor
   // ===========================================================================
 
   dy_nbr_gather u_gather (
-      .open_i        (open_i),
+      .open_i        (held_q),
       .width_i       (job_i.width),
       .height_i      (job_i.height),
-      .ctu_x_i       (open_i.chroma ? chroma_cx[open_i.tile] : luma_cx[open_i.tile]),
-      .ctu_y_i       (open_i.chroma ? chroma_cy[open_i.tile] : luma_cy[open_i.tile]),
-      .tile_first_i  (geom_i.tile[open_i.tile].first_col),
-      .tile_end_i    (7'(geom_i.tile[open_i.tile].first_col) + geom_i.tile[open_i.tile].num_cols),
-      .line_y_i      (line_y[open_i.tile]),
-      .col_y_i       (col_y[open_i.tile]),
-      .above_y_i     (above_y[open_i.tile]),
-      .diag_y_i      (diag_y[open_i.tile]),
-      .corner_y_i    (corner_y[open_i.tile]),
-      .mode_line_i   (mode_line[open_i.tile]),
-      .mode_col_i    (mode_col[open_i.tile]),
-      .line_c_i      (line_c[open_i.tile]),
-      .col_c_i       (col_c[open_i.tile]),
-      .above_c_i     (above_c[open_i.tile]),
-      .diag_c_i      (diag_c[open_i.tile]),
-      .corner_c_i    (corner_c[open_i.tile]),
+      .ctu_x_i       (held_q.chroma ? chroma_cx[held_q.tile] : luma_cx[held_q.tile]),
+      .ctu_y_i       (held_q.chroma ? chroma_cy[held_q.tile] : luma_cy[held_q.tile]),
+      .tile_first_i  (geom_i.tile[held_q.tile].first_col),
+      .tile_end_i    (7'(geom_i.tile[held_q.tile].first_col) + geom_i.tile[held_q.tile].num_cols),
+      .line_y_i      (line_y[held_q.tile]),
+      .col_y_i       (col_y[held_q.tile]),
+      .above_y_i     (above_y[held_q.tile]),
+      .diag_y_i      (diag_y[held_q.tile]),
+      .corner_y_i    (corner_y[held_q.tile]),
+      .mode_line_i   (mode_line[held_q.tile]),
+      .mode_col_i    (mode_col[held_q.tile]),
+      .line_c_i      (line_c[held_q.tile]),
+      .col_c_i       (col_c[held_q.tile]),
+      .above_c_i     (above_c[held_q.tile]),
+      .diag_c_i      (diag_c[held_q.tile]),
+      .corner_c_i    (corner_c[held_q.tile]),
       .left_o        (gather_left),
       .top_o         (gather_top),
       .corner_o      (gather_corner),
@@ -248,7 +273,7 @@ module dy_neighbor
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .open_fire_i    (open_fire),
-      .open_i         (open_i),
+      .open_i         (held_q),
       .left_i         (gather_left),
       .top_i          (gather_top),
       .corner_i       (gather_corner),
@@ -257,8 +282,6 @@ module dy_neighbor
       .avail_corner_i (gather_avail_corner),
       .mode_a_i       (gather_mode_a),
       .mode_b_i       (gather_mode_b),
-      .prune_valid_o  (prune_valid_o),
-      .prune_rd_o     (prune_rd_o),
       .prune_rsp_i    (prune_rsp_i),
       .open_done_o    (open_done_o),
       .cand_num_o     (cand_num_o),
@@ -302,6 +325,10 @@ module dy_neighbor
 
   // One capture per tile at a time
   a_open_one_per_tile : assert property (open_valid_i |-> !open_done_o[open_i.tile]);
+
+  // A held open is never captured beside a commit of its tile
+  a_held_after_commit : assert property (open_fire
+                                         |-> !(commit_fire && (commit_i.tile == held_q.tile)));
 
   // Opens and commits stay inside the CTU and aligned to their size
   a_open_luma   : assert property (open_valid_i && !open_i.chroma |-> open_aligned);

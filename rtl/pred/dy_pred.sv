@@ -144,34 +144,49 @@ module dy_pred
   logic           fifo_valid;
   ctx_t           fifo_head;
   logic     [1:0] ctx_count;
+  logic           request_valid_q;
+  dy_pass_t       request_pass_q;
+  dy_ref_slot_t   request_slot_q;
+  dy_ref_slot_t   pass_slot;
   logic           build_valid_q;
   dy_pass_t       build_pass_q;
   logic           pass_accept;
   logic           ctx_ready;
 
-  assign pass_ready_o = (32'(ctx_count) + 32'(build_valid_q)) < CtxDepth;
+  // The reference read leaves from a register in the cycle after the accept,
+  // to keep pass_i off ref_req_o. The set is in the neighbor manager's
+  // response register one cycle later, at the build.
+  assign pass_ready_o = (32'(ctx_count) + 32'(build_valid_q) + 32'(request_valid_q)) < CtxDepth;
   assign pass_accept = pass_valid_i && pass_ready_o;
 
-  assign ref_req_valid_o = pass_accept;
-  assign ref_req_o.tile = pass_i.tile;
   always_comb begin
-    ref_req_o.slot = dy_ref_slot_t'(pass_i.level);
+    pass_slot = dy_ref_slot_t'(pass_i.level);
     if (pass_i.kind == PassChroma) begin
-      ref_req_o.slot = (pass_i.plane == PlaneCb) ? dy_ref_slot_t'(SlotCb) : dy_ref_slot_t'(SlotCr);
+      pass_slot = (pass_i.plane == PlaneCb) ? dy_ref_slot_t'(SlotCb) : dy_ref_slot_t'(SlotCr);
     end
   end
 
+  assign ref_req_valid_o = request_valid_q;
+  assign ref_req_o.tile  = request_pass_q.tile;
+  assign ref_req_o.slot  = request_slot_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      build_valid_q <= 1'b0;
+      request_valid_q <= 1'b0;
+      build_valid_q   <= 1'b0;
     end else begin
-      build_valid_q <= pass_accept;
+      request_valid_q <= pass_accept;
+      build_valid_q   <= request_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (pass_accept) begin
-      build_pass_q <= pass_i;
+      request_pass_q <= pass_i;
+      request_slot_q <= pass_slot;
+    end
+    if (request_valid_q) begin
+      build_pass_q <= request_pass_q;
     end
   end
 

@@ -148,7 +148,7 @@ module dy_unit_pred_tb;
   longint       accept_last;
 
   // Accept of each tile's last 4x4 pass, and the cycles to its shortlist
-  localparam int QuadShortlistCycles = 11;
+  localparam int QuadShortlistCycles = 12;
   longint quad_accept [NumTiles];
   int     quad_latency[       $];
 
@@ -534,7 +534,8 @@ module dy_unit_pred_tb;
   // One 4x4 PU in every tile, all RMD passes back to back. With the MD store
   // always ready, the predictor must take a pass and send its one write in
   // every cycle of the stream, and each shortlist must follow the accept of
-  // its last pass by one build cycle and ten pipeline cycles.
+  // its last pass by one reference read cycle, one build cycle and ten
+  // pipeline cycles.
   task automatic quad_stream();
     pu_plan_t plans     [NumTiles];
     dy_pass_t passes    [       $];
