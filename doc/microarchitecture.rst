@@ -565,13 +565,13 @@ Candidate store    ``dy_ram_1r1w``   one array per block size, per tile two
 The predictor takes one pass at a time. An accepted pass is registered with
 its slot number, its reference set is read from that register in the next
 cycle, and the context is built from the neighbor manager's response
-register one cycle later. The context of a pass holds its projected main reference (98
-samples, indices −32 to 65), the short reference of the second 4×4
-candidate, the decoded modes, the DC partial sums and the mode-bit weights. A
-context starts in its build cycle when the issue stage is free and the start
-conditions below hold, and otherwise waits in a three-entry FIFO. A pass
-issues one beat of up to 32 samples per cycle through the stages of the
-following table.
+register one cycle later. The context of a pass holds its projected main
+reference (98 samples, indices −32 to 65), the short reference of the second
+4×4 candidate, the decoded modes, the DC partial sums and the mode-bit
+weights. A context starts in its build cycle when the issue stage is free
+and the start conditions below hold, and otherwise waits in a three-entry
+FIFO. A pass issues one beat of up to 32 samples per cycle through the
+stages of the following table.
 
 ========  =================================  ======================================
 Stage     Module                             Work
