@@ -28,40 +28,62 @@ module dy_rdo_quant
 );
 
   localparam int unsigned BitDepth = Cfg.BitDepth;
-  localparam int unsigned MagWidth = CoefWidth + 1;
-  localparam int unsigned QuantWidth = 32;
-  localparam int unsigned ScaledWidth = CoefWidth + 8;
-  localparam int unsigned WideWidth = 48;
   localparam int unsigned Stages = QuantLatency + DequantLatency;
 
-  localparam logic [QuantWidth-1:0] RoundBase = 171;
-  localparam logic [QuantWidth-1:0] MaxLevel = 32767;
+  localparam int unsigned QuantScaleWidth = 15;
+  localparam int unsigned ScaleLowWidth = 8;
+  localparam int unsigned ScaledWidth = 31;
+  localparam int unsigned LevelScaleWidth = 7;
+  localparam int unsigned QuantRound = 171;
+
+  // The dequantizer shifts left by qP / 6 + 4 - bdShift + DequantGuard, which
+  // is never negative for TUs up to 32x32, and takes the guard bits off after.
+  localparam int unsigned DequantGuard = 6;
+  localparam int unsigned UpShiftWidth = 4;
+  localparam int unsigned MaxUpShift = 15;
+  localparam int unsigned DequantRoundWidth = DequantGuard;
+  localparam int unsigned ProductWidth = CoefWidth + LevelScaleWidth + 1;
+  localparam int unsigned ShiftedWidth = ProductWidth + MaxUpShift;
+  localparam int unsigned ValueWidth = ShiftedWidth - DequantGuard;
 
   typedef struct packed {
-    logic       valid;
-    logic [4:0] qbits;
-    logic [4:0] up_shift;  // qP / 6 + 4
-    logic [3:0] bd_shift;  // BitDepth + n - 5
-    logic [3:0] qp_mod;
-    meta_t      meta;
+    logic                         valid;
+    logic [QuantScaleWidth-1:0]   quant_scale;
+    logic [ScaledWidth-1:0]       offset;
+    logic [4:0]                   qbits;
+    logic [LevelScaleWidth-1:0]   level_scale;
+    logic [UpShiftWidth-1:0]      up_shift;
+    logic [DequantRoundWidth-1:0] dequant_round;
+    meta_t                        meta;
   } ctrl_t;
 
   // ===========================================================================
   // Per-beat controls
   // ===========================================================================
 
+  // Every constant of the block is formed here from qP and the size, so the
+  // datapath stages see registers only
   ctrl_t ctrl_in;
   ctrl_t ctrl_q  [Stages];
 
   always_comb begin
-    logic [3:0] qp_div;
-    qp_div           = QpDiv6[qp_i];
-    ctrl_in.valid    = valid_i;
-    ctrl_in.qbits    = 5'(29 - BitDepth) - 5'(log2n_i) + 5'(qp_div);
-    ctrl_in.up_shift = 5'(qp_div) + 5'd4;
-    ctrl_in.bd_shift = 4'(BitDepth - 5) + log2n_i;
-    ctrl_in.qp_mod   = QpMod6[qp_i];
-    ctrl_in.meta     = meta_i;
+    int qp_div;
+    int qp_mod;
+    int qbits;
+    int up_shift;
+    qp_div                = int'(QpDiv6[qp_i]);
+    qp_mod                = int'(QpMod6[qp_i]);
+    qbits                 = 29 - int'(BitDepth) - int'(log2n_i) + qp_div;
+    up_shift              = qp_div + 4 - (int'(BitDepth) + int'(log2n_i) - 5) + int'(DequantGuard);
+    ctrl_in.valid         = valid_i;
+    ctrl_in.quant_scale   = QuantScale[qp_mod];
+    ctrl_in.offset        = ScaledWidth'(QuantRound) << (qbits - 9);
+    ctrl_in.qbits         = 5'(qbits);
+    ctrl_in.level_scale   = LevelScale[qp_mod];
+    ctrl_in.up_shift      = UpShiftWidth'(up_shift);
+    ctrl_in.dequant_round = (up_shift < int'(DequantGuard)) ?
+        DequantRoundWidth'((1 << (DequantGuard - 1)) >> up_shift) : '0;
+    ctrl_in.meta          = meta_i;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -82,63 +104,71 @@ module dy_rdo_quant
   // ===========================================================================
 
   for (genvar idx = 0; idx < BlkSize; idx++) begin : gen_coef
-    logic        [   MagWidth-1:0] mag_q;
-    logic                          neg_q;
-    logic        [ QuantWidth-1:0] product_q;
-    logic                          neg2_q;
-    logic        [ QuantWidth-1:0] biased_q;
-    logic                          neg3_q;
-    logic        [ QuantWidth-1:0] quotient;
-    logic signed [ScaledWidth-1:0] scaled_q;
-    logic signed [  WideWidth-1:0] wide_q;
-    logic signed [  WideWidth-1:0] rounded_q;
-    logic signed [  WideWidth-1:0] shifted;
+    logic                           neg_q;
+    logic        [   CoefWidth-1:0] folded_q;
+    logic                           neg2_q;
+    logic        [ ScaledWidth-1:0] low_q;
+    logic        [ ScaledWidth-1:0] high_q;
+    logic                           neg3_q;
+    logic        [ ScaledWidth-1:0] biased_q;
+    logic        [ ScaledWidth-1:0] quotient;
+    logic        [   CoefWidth-1:0] magnitude;
+    logic signed [ProductWidth-1:0] product_q;
+    logic signed [ShiftedWidth-1:0] shifted_q;
+    logic signed [  ValueWidth-1:0] value;
+    logic        [   CoefWidth-1:0] clipped_q;
 
-    // Magnitude and sign
+    // Sign and inverted magnitude
     always_ff @(posedge clk_i) begin
-      neg_q <= coef_i[idx][CoefWidth-1];
-      mag_q <= coef_i[idx][CoefWidth-1] ? -{1'b1, coef_i[idx]} : {1'b0, coef_i[idx]};
+      neg_q    <= coef_i[idx][CoefWidth-1];
+      folded_q <= coef_i[idx] ^ {CoefWidth{coef_i[idx][CoefWidth-1]}};
     end
 
-    // Scale and round
+    // Scale in two partial products
+    // The magnitude is the inverted value plus one, so a negative value adds
+    // one more copy of the scale. The product is split to fit the cycle.
     always_ff @(posedge clk_i) begin
-      product_q <= QuantWidth'(mag_q) * QuantWidth'(QuantScale[ctrl_q[0].qp_mod]);
-      neg2_q    <= neg_q;
-      biased_q  <= product_q + (RoundBase << (ctrl_q[1].qbits - 5'd9));
-      neg3_q    <= neg2_q;
+      low_q <= ScaledWidth'(folded_q) * ScaledWidth'(ctrl_q[0].quant_scale[ScaleLowWidth-1:0]) +
+          (neg_q ? ScaledWidth'(ctrl_q[0].quant_scale) : '0) + ctrl_q[0].offset;
+      high_q <= ScaledWidth'(folded_q) *
+          ScaledWidth'(ctrl_q[0].quant_scale[QuantScaleWidth-1:ScaleLowWidth]);
+      neg2_q <= neg_q;
     end
 
-    assign quotient = biased_q >> ctrl_q[2].qbits;
+    // Partial product sum
+    always_ff @(posedge clk_i) begin
+      biased_q <= (high_q << ScaleLowWidth) + low_q;
+      neg3_q   <= neg2_q;
+    end
+
+    // Shift by qbits, clip and sign
+    assign quotient  = biased_q >> ctrl_q[2].qbits;
+    assign magnitude = (|quotient[ScaledWidth-1:CoefWidth-1]) ? CoefWidth'(32767) :
+        CoefWidth'(quotient);
 
     always_ff @(posedge clk_i) begin
-      if (quotient > MaxLevel) begin
-        level_o[idx] <= neg3_q ? -MaxLevel[CoefWidth-1:0] : MaxLevel[CoefWidth-1:0];
-      end else begin
-        level_o[idx] <= neg3_q ? -quotient[CoefWidth-1:0] : quotient[CoefWidth-1:0];
-      end
+      level_o[idx] <= neg3_q ? -magnitude : magnitude;
     end
 
     // Dequantization with flat scaling
     always_ff @(posedge clk_i) begin
-      scaled_q <= ScaledWidth'($signed(
-          level_o[idx]
-      ) * $signed(
-          {1'b0, LevelScale[ctrl_q[QuantLatency-1].qp_mod]}
-      ));
-      wide_q <= WideWidth'(scaled_q) <<< ctrl_q[QuantLatency].up_shift;
-      rounded_q <= wide_q + (WideWidth'(1) << (ctrl_q[QuantLatency+1].bd_shift - 1'b1));
+      product_q <= ProductWidth'($signed(level_o[idx])) *
+          $signed(ProductWidth'(ctrl_q[QuantLatency-1].level_scale)) +
+          $signed(ProductWidth'(ctrl_q[QuantLatency-1].dequant_round));
+      shifted_q <= ShiftedWidth'(product_q) <<< ctrl_q[QuantLatency].up_shift;
     end
 
-    assign shifted = rounded_q >>> ctrl_q[QuantLatency+2].bd_shift;
+    assign value = ValueWidth'(shifted_q >>> DequantGuard);
 
     always_ff @(posedge clk_i) begin
-      if (shifted > WideWidth'(32767)) begin
-        dequant_o[idx] <= CoefWidth'(32767);
-      end else if (shifted < -WideWidth'(32768)) begin
-        dequant_o[idx] <= CoefWidth'(-32768);
+      if (!value[ValueWidth-1] && (|value[ValueWidth-2:CoefWidth-1])) begin
+        clipped_q <= CoefWidth'(32767);
+      end else if (value[ValueWidth-1] && !(&value[ValueWidth-2:CoefWidth-1])) begin
+        clipped_q <= CoefWidth'(-32768);
       end else begin
-        dequant_o[idx] <= CoefWidth'(shifted);
+        clipped_q <= CoefWidth'(value);
       end
+      dequant_o[idx] <= clipped_q;
     end
   end
 
@@ -154,6 +184,9 @@ module dy_rdo_quant
     a_qp_in_range :
     assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> (qp_i <= 6'(MaxQp)));
   end
+
+  a_size_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> log2n_i inside {[2 : 5]});
 `endif
 
 endmodule

@@ -62,23 +62,39 @@ module dy_rdo_rate
   logic block_last_q;
   logic [SlotWidth-1:0] block_half_q;
 
+  // The last position in the block is the highest scan position that holds a
+  // level, found by a priority encoder over the levels in scan order
+  function automatic logic [3:0] highest_set(input logic [BlkSize-1:0] flags);
+    logic [7:0] upper8;
+    logic [3:0] upper4;
+    logic [3:0] index;
+    index[3] = |flags[15:8];
+    upper8   = index[3] ? flags[15:8] : flags[7:0];
+    index[2] = |upper8[7:4];
+    upper4   = index[2] ? upper8[7:4] : upper8[3:0];
+    casez (upper4)
+      4'b1???: index[1:0] = 2'd3;
+      4'b01??: index[1:0] = 2'd2;
+      4'b001?: index[1:0] = 2'd1;
+      default: index[1:0] = 2'd0;
+    endcase
+    return index;
+  endfunction
+
   always_comb begin
-    logic [3:0] max_inner;
-    logic [5:0] block_pos;
-    logic [2:0] width_log2;
+    logic [BlkSize-1:0] nonzero;
+    logic [BlkSize-1:0] nonzero_scan;
+    logic [        5:0] block_pos;
+    logic [        2:0] width_log2;
     block_stats = '0;
-    max_inner   = '0;
     width_log2  = 3'(log2n_i - 4'd2);
     block_pos   = ScanInv[width_log2][scan_idx_i][(6'(ys_i)<<width_log2)+6'(xs_i)];
     for (int idx = 0; idx < BlkSize; idx++) begin
       logic [CoefWidth-1:0] magnitude;
-      magnitude = level_i[idx][CoefWidth-1] ? -level_i[idx] : level_i[idx];
-      if (magnitude != '0) begin
+      magnitude    = level_i[idx][CoefWidth-1] ? -level_i[idx] : level_i[idx];
+      nonzero[idx] = level_i[idx] != '0;
+      if (nonzero[idx]) begin
         block_stats.nonzero = block_stats.nonzero + 1'b1;
-        block_stats.any     = 1'b1;
-        if (4'(ScanInv[2][scan_idx_i][idx]) > max_inner) begin
-          max_inner = 4'(ScanInv[2][scan_idx_i][idx]);
-        end
       end
       if (magnitude == CoefWidth'(1)) begin
         block_stats.mag1 = block_stats.mag1 + 1'b1;
@@ -93,7 +109,11 @@ module dy_rdo_rate
         block_stats.mag4 = block_stats.mag4 + 1'b1;
       end
     end
-    block_stats.last_pos = {block_pos, max_inner};
+    for (int pos = 0; pos < BlkSize; pos++) begin
+      nonzero_scan[pos] = nonzero[4'(ScanFwd[2][scan_idx_i][pos])];
+    end
+    block_stats.any      = |nonzero;
+    block_stats.last_pos = {block_pos, highest_set(nonzero_scan)};
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -155,31 +175,59 @@ module dy_rdo_rate
     end
   end
 
-  // Valid and half follow the five register stages after the totals
-  logic [4:0] valid_pipe_q;
-  logic [SlotWidth-1:0] half_pipe_q[5];
+  // Valid and half follow the six register stages after the totals
+  localparam int unsigned SumStages = 6;
+
+  logic [SumStages-1:0] valid_pipe_q;
+  logic [SlotWidth-1:0] half_pipe_q [SumStages];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_pipe_q <= '0;
-      for (int stage = 0; stage < 5; stage++) begin
+      for (int stage = 0; stage < SumStages; stage++) begin
         half_pipe_q[stage] <= '0;
       end
     end else begin
-      valid_pipe_q   <= {valid_pipe_q[3:0], final_valid_q};
+      valid_pipe_q   <= {valid_pipe_q[SumStages-2:0], final_valid_q};
       half_pipe_q[0] <= final_half_q;
-      for (int stage = 1; stage < 5; stage++) begin
+      for (int stage = 1; stage < SumStages; stage++) begin
         half_pipe_q[stage] <= half_pipe_q[stage-1];
       end
     end
   end
 
-  assign valid_o = valid_pipe_q[4];
-  assign half_o  = half_pipe_q[4];
+  assign valid_o = valid_pipe_q[SumStages-1];
+  assign half_o  = half_pipe_q[SumStages-1];
 
   // ===========================================================================
   // Weighted sum
   // ===========================================================================
+
+  // The weights are registered from the port in every cycle. They are static
+  // while a job runs, so the register adds no cycle to a TU.
+  typedef struct packed {
+    dy_weight_t zero;
+    dy_weight_t nonzero;
+    dy_weight_t last;
+    dy_weight_t mag1;
+    dy_weight_t mag2;
+    dy_weight_t mag3;
+    dy_weight_t mag4;
+  } rate_weights_t;
+
+  rate_weights_t weights_q;
+
+  always_ff @(posedge clk_i) begin
+    weights_q <= '{
+        zero: weights_i.zero,
+        nonzero: weights_i.nonzero,
+        last: weights_i.last,
+        mag1: weights_i.mag1,
+        mag2: weights_i.mag2,
+        mag3: weights_i.mag3,
+        mag4: weights_i.mag4
+    };
+  end
 
   logic [          3:0] last_length;
   logic [TermWidth-1:0] term_q      [6];
@@ -195,36 +243,47 @@ module dy_rdo_rate
   end
 
   always_ff @(posedge clk_i) begin
-    term_q[0] <= TermWidth'(weights_i.nonzero * final_q.nonzero);
-    term_q[1] <= TermWidth'(weights_i.last * last_length);
-    term_q[2] <= TermWidth'(weights_i.mag1 * final_q.mag1);
-    term_q[3] <= TermWidth'(weights_i.mag2 * final_q.mag2);
-    term_q[4] <= TermWidth'(weights_i.mag3 * final_q.mag3);
-    term_q[5] <= TermWidth'(weights_i.mag4 * final_q.mag4);
+    term_q[0] <= TermWidth'(weights_q.nonzero * final_q.nonzero);
+    term_q[1] <= TermWidth'(weights_q.last * last_length);
+    term_q[2] <= TermWidth'(weights_q.mag1 * final_q.mag1);
+    term_q[3] <= TermWidth'(weights_q.mag2 * final_q.mag2);
+    term_q[4] <= TermWidth'(weights_q.mag3 * final_q.mag3);
+    term_q[5] <= TermWidth'(weights_q.mag4 * final_q.mag4);
     any_q     <= final_q.any;
   end
 
-  logic     [SumWidth-1:0] term_sum;
-  dy_bits_t                tu_bits_q;
-  logic                    bits_cbf_q;
-
-  assign term_sum = SumWidth'(term_q[0]) + SumWidth'(term_q[1]) + SumWidth'(term_q[2]) +
-                    SumWidth'(term_q[3]) + SumWidth'(term_q[4]) + SumWidth'(term_q[5]);
+  // Sum of the six terms in two steps
+  logic [SumWidth-1:0] pair_q     [3];
+  logic                any2_q;
+  logic [SumWidth-1:0] term_sum_q;
+  logic                any3_q;
 
   always_ff @(posedge clk_i) begin
-    if (!any_q) begin
-      tu_bits_q <= BitsWidth'(weights_i.zero);
-    end else if (term_sum > SumWidth'({BitsWidth{1'b1}})) begin
-      tu_bits_q <= '1;
-    end else begin
-      tu_bits_q <= BitsWidth'(term_sum);
+    for (int pair = 0; pair < 3; pair++) begin
+      pair_q[pair] <= SumWidth'(term_q[2*pair]) + SumWidth'(term_q[2*pair+1]);
     end
-    bits_cbf_q <= any_q;
+    any2_q     <= any_q;
+    term_sum_q <= pair_q[0] + pair_q[1] + pair_q[2];
+    any3_q     <= any2_q;
   end
 
   // ===========================================================================
   // Mode bits and lambda product
   // ===========================================================================
+
+  // The TU bits saturate at the width of dy_bits_t before the mode bits are
+  // added, and the sum saturates again
+  dy_bits_t tu_bits;
+
+  always_comb begin
+    if (!any3_q) begin
+      tu_bits = BitsWidth'(weights_q.zero);
+    end else if (term_sum_q > SumWidth'({BitsWidth{1'b1}})) begin
+      tu_bits = '1;
+    end else begin
+      tu_bits = BitsWidth'(term_sum_q);
+    end
+  end
 
   // The slot's lambda is taken with its mode bits, a stage ahead of the
   // multiply, because the 16-slot select and the multiply do not fit one
@@ -240,12 +299,12 @@ module dy_rdo_rate
   dy_bits_t                             bits2_q;
   logic     [LambdaWidth+BitsWidth-1:0] product;
 
-  assign bits_sum = {1'b0, tu_bits_q} + {1'b0, mode_bits_i[half_pipe_q[1]]};
+  assign bits_sum = {1'b0, tu_bits} + {1'b0, mode_bits_i[half_pipe_q[2]]};
 
   always_ff @(posedge clk_i) begin
     bits_q      <= bits_sum[BitsWidth] ? '1 : bits_sum[BitsWidth-1:0];
-    lambda_q    <= lambda_i[half_pipe_q[1]];
-    cbf_q       <= bits_cbf_q;
+    lambda_q    <= lambda_i[half_pipe_q[2]];
+    cbf_q       <= any3_q;
     part_low_q  <= PartWidth'(lambda_q * bits_q[HalfBits-1:0]);
     part_high_q <= PartWidth'(lambda_q * bits_q[BitsWidth-1:HalfBits]);
     cbf2_q      <= cbf_q;
@@ -265,7 +324,7 @@ module dy_rdo_rate
 `ifndef SYNTHESIS
   a_lambda_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                                       valid_pipe_q[2] |-> lambda_q == lambda_i[half_pipe_q[2]]);
+                                       valid_pipe_q[3] |-> lambda_q == lambda_i[half_pipe_q[3]]);
 
   a_first_then_last :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
