@@ -958,6 +958,20 @@ Block SATD (``dy_satd``)            eight partial sums of eight, the last  none
 λ times bits in the rate unit       the slot's λ is registered with its    none
 (``dy_rdo_rate``)                   mode bits, a stage ahead of the
                                     multiply
+Weighted rate sum                   the weights are registered from the    one cycle per TU, before
+(``dy_rdo_rate``)                   port, and the six terms are added in   the inverse column
+                                    pairs and then as three                transform ends
+Last scan position                  the block's levels are put in scan     none
+(``dy_rdo_rate``)                   order for a priority encoder, in
+                                    place of a serial maximum
+Quantizer scale product             the scale, rounding offset and         none
+(``dy_rdo_quant``)                  dequantization constants are formed
+                                    from qP at the input register, and
+                                    the product is two partial products
+                                    added in the next stage
+Dequantization                      a short product with the level scale   none
+(``dy_rdo_quant``)                  and one left shift replace the 48-bit
+                                    rounding add and right shift
 ==================================  =====================================  ========================
 
 An offered open is always accepted later, and its tile has no pass on the
@@ -970,6 +984,13 @@ the fifth step of the table of section 3.2, so the 4×4 loop's steps add up
 to 34 cycles in the 8-bit variant and 35 in the 10-bit variant (design
 review DR-28). The rate unit asserts that
 the slot's λ has not changed when the product is formed (``a_lambda_held``).
+
+The column stage's dequantizer has the form of the fast path's (section
+8.5) with six guard bits in place of three, because ``u − b`` falls to −6
+for a 32×32 TU at 10 bits. Its left shift is then at most 15. The rate of a
+TU leaves the rate unit eight cycles after the TU's last level, and the
+second transpose buffer is full no earlier than twelve cycles after it, so
+the added sum stage never delays the output stage (``a_rate_before_t2``).
 
 The load, column and output stages of each RDO lane share one strip and
 block sequencer with its gap check (``dy_rdo_seq``). The column stage waits
