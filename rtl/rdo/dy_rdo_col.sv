@@ -366,8 +366,27 @@ module dy_rdo_col
   assign t2_done_half_o = inv_meta.half;
 
 `ifndef SYNTHESIS
+  // Rate of each half seen ahead of its last inverse column beat
+  logic [T2Slots-1:0] rate_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rate_seen_q <= '0;
+    end else begin
+      if (rate_valid_o) begin
+        rate_seen_q[rate_half_o] <= 1'b1;
+      end
+      if (t2_done_o) begin
+        rate_seen_q[t2_done_half_o] <= 1'b0;
+      end
+    end
+  end
+
   a_start_when_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> ready_o);
+
+  a_rate_before_done :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) t2_done_o |-> rate_seen_q[t2_done_half_o]);
 `endif
 
 endmodule
