@@ -74,8 +74,9 @@ synth_module_dy_rdo_col_small    = dy_rdo_col
 synth_params_dy_rdo_col_small    = MaxLog2n 3 T1Slots 8 T2Slots 16
 synth_module_dy_rdo_col_large    = dy_rdo_col
 synth_params_dy_rdo_col_large    = MaxLog2n 5 T1Slots 3 T2Slots 3
-# The large column stage holds both 32-point transforms. Its flat run did
-# not finish in the time given to it, so it keeps its hierarchy as the lanes do.
+# The column stages keep their hierarchy as the lanes do, because the flat
+# run of the small one stopped at the time limit in ABC
+synth_hier_dy_rdo_col_small      = 1
 synth_hier_dy_rdo_col_large      = 1
 synth_module_dy_rdo_out_small    = dy_rdo_out
 synth_params_dy_rdo_out_small    = MaxLog2n 3 SideDepth 80 T2Slots 16 NumEntries 16 PlanDepth 11
