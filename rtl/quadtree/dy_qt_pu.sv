@@ -298,13 +298,8 @@ module dy_qt_pu
       cand_q       <= '0;
       strip_q      <= '0;
       slot_q       <= 1'b0;
-      short_idx_q  <= '0;
-      short_mode_q <= '0;
-      mpm_q        <= '0;
       pred_done_q  <= '0;
       rsp_done_q   <= '0;
-      cost_q       <= '0;
-      cbf_q        <= '0;
     end else if (abort_now) begin
       // Results still in flight carry the old epoch and are dropped
       state_q      <= StIdle;
@@ -352,9 +347,6 @@ module dy_qt_pu
 
         StWaitRmd: begin
           if (rmd_hit) begin
-            short_idx_q  <= rmd_i.short_idx[NumCand-1:0];
-            short_mode_q <= rmd_i.short_mode[NumCand-1:0];
-            mpm_q        <= rmd_i.mpm;
             slot_q       <= 1'b0;
             strip_q      <= '0;
             if (Level >= 2) begin
@@ -418,8 +410,34 @@ module dy_qt_pu
       end
       if (rsp_hit) begin
         rsp_done_q[rsp_slot] <= 1'b1;
-        cost_q[rsp_slot]     <= rdo_rsp_i.cost;
-        cbf_q[rsp_slot]      <= rdo_rsp_i.cbf;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Shortlist and results
+  // ===========================================================================
+
+  // These registers take their data even in the cycle of an abort, which
+  // keeps abort_i off the pick's path. The walk reads an engine's result only
+  // after its done pulse, and a start clears the done flags, so an aborted
+  // job's values are overwritten before anything reads them.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      short_idx_q  <= '0;
+      short_mode_q <= '0;
+      mpm_q        <= '0;
+      cost_q       <= '0;
+      cbf_q        <= '0;
+    end else begin
+      if (rmd_hit) begin
+        short_idx_q  <= rmd_i.short_idx[NumCand-1:0];
+        short_mode_q <= rmd_i.short_mode[NumCand-1:0];
+        mpm_q        <= rmd_i.mpm;
+      end
+      if (rsp_hit) begin
+        cost_q[rsp_slot] <= rdo_rsp_i.cost;
+        cbf_q[rsp_slot]  <= rdo_rsp_i.cbf;
       end
     end
   end
@@ -468,29 +486,36 @@ module dy_qt_pu
     return later;
   endfunction
 
-  // The pick is registered from the values that cost_q and short_idx_q take
-  // at the same edge, which keeps the 48-bit compare off the path from the
-  // walk to the commit port
+  // The pick and its cost are registered from the values that cost_q and
+  // short_idx_q take at the same edge. This keeps the 48-bit compare off the
+  // path from the walk to the commit port, and the pick's fanout off the
+  // walk's cost compares.
   dy_cost_t     [NumCand-1:0] cost_next;
   dy_cand_idx_t [NumCand-1:0] short_idx_next;
+  logic                       pick_next;
   logic                       pick_q;
+  dy_cost_t                   cost_pick_q;
 
   always_comb begin
     cost_next      = cost_q;
     short_idx_next = short_idx_q;
-    if (!abort_now && rmd_hit) begin
+    if (rmd_hit) begin
       short_idx_next = rmd_i.short_idx[NumCand-1:0];
     end
-    if (!abort_now && rsp_hit) begin
+    if (rsp_hit) begin
       cost_next[rsp_slot] = rdo_rsp_i.cost;
     end
   end
 
+  assign pick_next = pick_of(cost_next, short_idx_next);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pick_q <= 1'b0;
+      pick_q      <= 1'b0;
+      cost_pick_q <= '0;
     end else begin
-      pick_q <= pick_of(cost_next, short_idx_next);
+      pick_q      <= pick_next;
+      cost_pick_q <= cost_next[pick_next];
     end
   end
 
@@ -524,7 +549,7 @@ module dy_qt_pu
 
   assign cand_o = pick_q;
   assign mode_o = mode_sel;
-  assign cost_o = cost_q[pick_q];
+  assign cost_o = cost_pick_q;
   assign cbf_o  = cbf_q[pick_q];
   // Done already in the cycle of the last response, because the held set's
   // edges were written by earlier data beats and the result registers are
@@ -557,6 +582,9 @@ module dy_qt_pu
 
   a_pick_exact :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pick_q == pick_of(cost_q, short_idx_q));
+
+  a_cost_exact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cost_pick_q == cost_q[pick_q]);
 
   a_rdo_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
