@@ -362,6 +362,8 @@ Register             Unit                Holds
 ``pick_q``           ``dy_qt_pu``        winning candidate, from the cost and
                                          list index that the result registers
                                          take at the same edge (``a_pick_exact``)
+``cost_pick_q``      ``dy_qt_pu``        cost of the winning candidate, taken with
+                                         ``pick_q`` (``a_cost_exact``)
 ===================  ==================  =========================================
 
 The descriptor is static while a job runs and settles at least three cycles
@@ -369,7 +371,14 @@ before START, so the registered picture size is exact from the start pulse
 on. The forced flags keep the picture size and the node adders off the path
 from the capture's done pulse to the engine starts. The registered pick keeps
 the 48-bit cost compare off the path from the walk to the held-set edge
-multiplexer, the commit port and the copy queue.
+multiplexer, the commit port and the copy queue. The registered cost keeps
+the pick's fanout off the stop-rule and split compares of the walk.
+
+A PU engine's shortlist and result registers take their data even in the
+cycle in which the walk cancels the engine, so the walk's stop rules do not
+reach the pick. The walk reads an engine's result only after the engine's done
+pulse, and the next start of the engine clears its done flags, so the values
+of a cancelled job are overwritten before they are read.
 
 An RDO request leaves a PU engine from its state registers. A 4×4 or 8×8
 shortlist that finds its bank free claims the bank in its own cycle and
@@ -950,6 +959,9 @@ Split and part flag rates           each product is two partial products,  one c
 Node sums (``dy_qt_walk``)          carry-select add in two halves, and    none
                                     the held-set edge select from its own
                                     level register
+Stop rules to the PU engines' pick  result registers ignore the abort,    none
+(``dy_qt_pu``)                      and the picked cost is registered
+                                    with the pick
 Shortlist accumulators and retire   registered one-hot selects, decoded a  none
 (``dy_pred_short``)                 cycle early from the SATD unit's
                                     ``tag_next_o``
