@@ -263,6 +263,7 @@ module dy_rdo_lane
   dy_rdo_job_t       job_head;
   logic        [1:0] req_count;
   logic              load_start;
+  logic [MaxLog2n:2] load_size_ready;
   logic              load_ready;
   pred_addr_t        load_base;
   logic              load_base_hit;
@@ -341,6 +342,15 @@ module dy_rdo_lane
   function automatic logic [T2SlotWidth-1:0] next_t2(input logic [T2SlotWidth-1:0] slot);
     return (32'(slot) == T2Slots - 1) ? '0 : slot + 1'b1;
   endfunction
+
+  always_comb begin
+    load_ready = 1'b0;
+    for (int size = 2; size <= int'(MaxLog2n); size++) begin
+      if (int'(job_head.log2n) == size) begin
+        load_ready = load_size_ready[size];
+      end
+    end
+  end
 
   // A waiting 4x4 holds back the next load, so that it finds the shared
   // reads free
@@ -518,7 +528,7 @@ module dy_rdo_lane
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .start_i         (load_start),
-      .ready_o         (load_ready),
+      .ready_o         (load_size_ready),
       .job_i           (load_job),
       .slot_i          (t1_wr_q),
       .pred_base_i     (load_base),

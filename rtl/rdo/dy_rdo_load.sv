@@ -25,7 +25,7 @@ module dy_rdo_load
     input logic rst_ni,
 
     input  logic                            start_i,
-    output logic                            ready_o,
+    output logic        [     MaxLog2n:2]   ready_o,
     input  dy_rdo_job_t                     job_i,
     input  logic        [  T1SlotWidth-1:0] slot_i,
     input  logic        [PredAddrWidth-1:0] pred_base_i,
@@ -78,6 +78,7 @@ module dy_rdo_load
   // ===========================================================================
 
   logic                            busy;
+  logic                            seq_ready;
   // The scan index travels with the job but is used after the transforms
   /* verilator lint_off UNUSEDSIGNAL */
   dy_rdo_job_t                     job_q;
@@ -102,7 +103,7 @@ module dy_rdo_load
       .rst_ni      (rst_ni),
       .start_i     (start_i),
       .log2n_i     (job_i.log2n),
-      .ready_o     (ready_o),
+      .ready_o     (seq_ready),
       .busy_o      (busy),
       .log2n_o     (tu_log2n),
       .strip_o     (strip_index),
@@ -110,6 +111,34 @@ module dy_rdo_load
       .strip_last_o(strip_last),
       .last_o      (issue_last)
   );
+
+  // Readiness for each TU size
+  // The sequencer's gap rule is evaluated for every size, and the lane picks
+  // the one of its queue head. That keeps the job port out of the path to
+  // ready_o, which would otherwise run straight through this stage.
+  logic [IndexWidth+1:0] idle_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      idle_q <= '1;
+    end else if (busy) begin
+      idle_q <= '0;
+    end else if (idle_q != '1) begin
+      idle_q <= idle_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int size = 2; size <= int'(MaxLog2n); size++) begin
+      int                    previous;
+      int                    next;
+      logic [IndexWidth+1:0] gap;
+      previous = 1 << (tu_log2n - 2);
+      next = 1 << (size - 2);
+      gap = (previous > next) ? (IndexWidth + 2)'(previous - next) : '0;
+      ready_o[size] = (!busy || issue_last) && (busy ? (gap == '0) : (int'(idle_q) + 1 >= int'(gap)));
+    end
+  end
 
   assign pred_words = (tu_log2n <= 4'd3) ? index_t'(1) : index_t'(1 << (tu_log2n - 3));
 
@@ -354,8 +383,10 @@ module dy_rdo_load
                                        int'(side_beat_q));
 
 `ifndef SYNTHESIS
-  a_start_when_ready :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> ready_o);
+  a_ready_matches_seq :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                                        (job_i.log2n >= 4'd2 && job_i.log2n <= 4'(MaxLog2n)) |->
+                                        ready_o[job_i.log2n[$clog2(MaxLog2n+1)-1:0]] == seq_ready);
   a_lane_size :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                                         start_i |-> (job_i.log2n <= 4'(MaxLog2n)));
