@@ -48,15 +48,11 @@ module dy_rdo_fast
   localparam int unsigned InvRowShift = 20 - BitDepth;
   localparam int unsigned DequantShift = BitDepth + Log2Size - 5;
   localparam int unsigned QuantScaleWidth = 15;
-  localparam int unsigned QbitsWidth = 5;
   localparam int unsigned LevelScaleWidth = 7;
   localparam int unsigned UpShiftWidth = 4;
   localparam int unsigned MaxUpShift = 10;
-  localparam int unsigned DequantRoundWidth = 3;
   localparam int unsigned QuantRound = 171;
   localparam int unsigned ScaledWidth = 31;
-  localparam int unsigned ProductWidth = CoefWidth + LevelScaleWidth;
-  localparam int unsigned ShiftedWidth = ProductWidth + MaxUpShift;
   localparam int unsigned SquareWidth = 2 * BitDepth;
   localparam int unsigned MaxSample = (1 << BitDepth) - 1;
 
@@ -67,11 +63,9 @@ module dy_rdo_fast
     dy_rdo_job_t                  job;
     logic                         upper;
     logic [QuantScaleWidth-1:0]   quant_scale;
-    logic [QbitsWidth-1:0]        qbits;
     logic [ScaledWidth-1:0]       offset;
     logic [LevelScaleWidth-1:0]   level_scale;
     logic [UpShiftWidth-1:0]      up_shift;
-    logic [DequantRoundWidth-1:0] dequant_round;
   } stage_t;
 
   // ===========================================================================
@@ -108,26 +102,20 @@ module dy_rdo_fast
 
   // Quantizer constants of a 4x4 TU. The dequantizer's up shift qP / 6 + 4
   // less its bdShift is taken three higher, so that it never goes negative,
-  // and the three come off after the shift. A shift that would have been to
-  // the right carries its rounding constant, which the up shift then scales
-  // to exactly 4.
+  // and the three come off after the product with the rounding constant 4.
   always_comb begin
     int qp_div;
     int qp_mod;
     int qbits;
-    int up_shift;
     qp_div = int'(QpDiv6[head.req.qp_prime]);
     qp_mod = int'(QpMod6[head.req.qp_prime]);
     qbits = 29 - int'(BitDepth) - int'(Log2Size) + qp_div;
-    up_shift = qp_div + 7 - int'(DequantShift);
     issue_stage.job = head;
     issue_stage.upper = (head.req.plane == PlaneY) && head.req.pred_slot[0];
     issue_stage.quant_scale = QuantScale[qp_mod];
-    issue_stage.qbits = QbitsWidth'(qbits);
     issue_stage.offset = ScaledWidth'(QuantRound) << (qbits - 9);
     issue_stage.level_scale = LevelScale[qp_mod];
-    issue_stage.up_shift = UpShiftWidth'(up_shift);
-    issue_stage.dequant_round = (up_shift < 3) ? DequantRoundWidth'(4 >> up_shift) : '0;
+    issue_stage.up_shift = UpShiftWidth'(qp_div + 7 - int'(DequantShift));
   end
 
   // ===========================================================================
@@ -161,7 +149,7 @@ module dy_rdo_fast
   samples_t                                 orig;
   logic     [BlkSize-1:0][  SampleBits-1:0] pred_wide;
   logic     [BlkSize-1:0][PartialWidth-1:0] pred_partial_q;
-  samples_t                                 pred_q         [2:10];
+  samples_t                                 pred_q         [2:3];
   samples_t                                 orig_q         [3:10];
 
   always_comb begin
@@ -199,7 +187,7 @@ module dy_rdo_fast
   logic   [BlkSize-1:0][SampleBits-1:0] orig_wide;
   logic   [BlkSize-1:0][SampleBits-1:0] resid;
   block_t                               row_q;
-  logic   [BlkSize-1:0][SampleBits-1:0] resid_q   [4:10];
+  logic   [BlkSize-1:0][SampleBits-1:0] resid_q   [4:9];
 
   always_comb begin
     for (int idx = 0; idx < BlkSize; idx++) begin
@@ -263,34 +251,107 @@ module dy_rdo_fast
   end
 
   // ===========================================================================
-  // Stages 5 and 6: quantization
+  // Stage 5: quantizer product
   // ===========================================================================
 
-  logic   [BlkSize-1:0][ScaledWidth-1:0] scaled_q;
-  logic   [BlkSize-1:0]                  negative_q;
-  block_t                                level_q;
+  // The quantizer shift is always the dequantizer up shift plus 17, and the
+  // scaled value has 31 bits, so only its upper 14 bits reach a level, which
+  // therefore never meets the clamp at 32,767. The product's rows are reduced
+  // to two here, and only the carry out of the low 17 bits is resolved. The
+  // magnitude is the inverted value plus one, and the one joins the rows as
+  // a second copy of the scale.
+  localparam int unsigned QuantRows = QuantScaleWidth + 2;
+  localparam int unsigned DropBits = 17;
+  localparam int unsigned UpLevelWidth = ScaledWidth - DropBits;
 
-  // The magnitude is the inverted value plus one, and the one joins the sum
-  // as a second copy of the scale, so the stage keeps a single adder
+  typedef logic [ScaledWidth-1:0] row_t;
+
+  function automatic int rows_after(input int levels);
+    int count;
+    count = QuantRows;
+    for (int step = 0; step < levels; step++) begin
+      count = 2 * (count / 3) + count % 3;
+    end
+    return count;
+  endfunction
+
+  function automatic int tree_levels();
+    int levels;
+    levels = 0;
+    while (rows_after(levels) > 2) begin
+      levels++;
+    end
+    return levels;
+  endfunction
+
+  localparam int unsigned TreeLevels = tree_levels();
+
+  logic [BlkSize-1:0][UpLevelWidth-1:0] upper_sum_q;
+  logic [BlkSize-1:0][UpLevelWidth-1:0] upper_carry_q;
+  logic [BlkSize-1:0]                   low_carry_q;
+  logic [BlkSize-1:0]                   negative_q    [6:7];
+
   always_ff @(posedge clk_i) begin
     for (int idx = 0; idx < BlkSize; idx++) begin
       logic                 negative;
       logic [CoefWidth-1:0] folded;
+      row_t                 rows       [QuantRows];
+      logic [ DropBits:0] low;
       negative = coef[idx][CoefWidth-1];
       folded   = coef[idx] ^ {CoefWidth{negative}};
-      scaled_q[idx] <= ScaledWidth'(folded) * ScaledWidth'(stage_q[5].quant_scale) +
-          (negative ? ScaledWidth'(stage_q[5].quant_scale) : '0) + stage_q[5].offset;
-      negative_q[idx] <= negative;
+      for (int bit_idx = 0; bit_idx < QuantScaleWidth; bit_idx++) begin
+        rows[bit_idx] = stage_q[5].quant_scale[bit_idx] ? row_t'(folded) << bit_idx : '0;
+      end
+      rows[QuantScaleWidth]   = negative ? row_t'(stage_q[5].quant_scale) : '0;
+      rows[QuantScaleWidth+1] = stage_q[5].offset;
+
+      // Carry-save levels of full adders
+      for (int depth = 0; depth < int'(TreeLevels); depth++) begin
+        row_t next[QuantRows];
+        next = rows;
+        for (int group = 0; group < int'(QuantRows) / 3; group++) begin
+          if (group < rows_after(depth) / 3) begin
+            next[2*group]   = rows[3*group] ^ rows[3*group+1] ^ rows[3*group+2];
+            next[2*group+1] = ((rows[3*group] & rows[3*group+1]) | (rows[3*group] & rows[3*group+2]) |
+                               (rows[3*group+1] & rows[3*group+2])) << 1;
+          end
+        end
+        for (int rest = 0; rest < 2; rest++) begin
+          if (rest < rows_after(depth) % 3) begin
+            next[2*(rows_after(depth)/3)+rest] = rows[3*(rows_after(depth)/3)+rest];
+          end
+        end
+        rows = next;
+      end
+
+      low = (DropBits + 1)'(rows[0][DropBits-1:0]) + (DropBits + 1)'(rows[1][DropBits-1:0]);
+      upper_sum_q[idx]   <= rows[0][ScaledWidth-1:DropBits];
+      upper_carry_q[idx] <= rows[1][ScaledWidth-1:DropBits];
+      low_carry_q[idx]   <= low[DropBits];
+      negative_q[6][idx] <= negative;
     end
   end
 
+  // ===========================================================================
+  // Stage 6: level and dequantizer product
+  // ===========================================================================
+
+  // The level shifted up by the dequantizer shift is the upper part with its
+  // low up-shift bits cleared, so the level scale product needs no shifter
+  localparam int unsigned DequantWidth = UpLevelWidth + LevelScaleWidth;
+  localparam int unsigned RoundedWidth = DequantWidth + 2;
+
+  logic [BlkSize-1:0][   CoefWidth-1:0] magnitude_q;
+  logic [BlkSize-1:0][DequantWidth-1:0] dequant_product_q;
+
   always_ff @(posedge clk_i) begin
+    logic [UpLevelWidth-1:0] keep;
+    keep = {UpLevelWidth{1'b1}} << stage_q[6].up_shift;
     for (int idx = 0; idx < BlkSize; idx++) begin
-      logic [ScaledWidth-1:0] quotient;
-      logic [  CoefWidth-1:0] magnitude;
-      quotient  = scaled_q[idx] >> stage_q[6].qbits;
-      magnitude = (|quotient[ScaledWidth-1:15]) ? CoefWidth'(32767) : CoefWidth'(quotient);
-      level_q[idx] <= negative_q[idx] ? -magnitude : magnitude;
+      logic [UpLevelWidth-1:0] upper;
+      upper = upper_sum_q[idx] + upper_carry_q[idx] + UpLevelWidth'(low_carry_q[idx]);
+      magnitude_q[idx] <= CoefWidth'(upper >> stage_q[6].up_shift);
+      dequant_product_q[idx] <= DequantWidth'(upper & keep) * DequantWidth'(stage_q[6].level_scale);
     end
   end
 
@@ -298,31 +359,33 @@ module dy_rdo_fast
   // Stage 7: dequantization, scan order and rate counts
   // ===========================================================================
 
+  block_t signed_level;
   block_t dequant_q;
   block_t scan_q    [8:10];
 
-  // The product with the level scale is short, and the up shift and the
-  // final three-bit shift replace the wide scale and the right shift
+  always_comb begin
+    for (int idx = 0; idx < BlkSize; idx++) begin
+      signed_level[idx] = negative_q[7][idx] ? -magnitude_q[idx] : magnitude_q[idx];
+    end
+  end
+
+  // A negative level gives (4 - product) >> 3, taken as the inverted product
+  // plus five
   always_ff @(posedge clk_i) begin
     for (int idx = 0; idx < BlkSize; idx++) begin
-      logic signed [ProductWidth-1:0] level;
-      logic signed [ProductWidth-1:0] scale;
-      logic signed [ProductWidth-1:0] product;
-      logic signed [ShiftedWidth-1:0] shifted;
-      logic signed [ShiftedWidth-1:0] value;
-      level   = ProductWidth'($signed(level_q[idx]));
-      scale   = ProductWidth'(stage_q[7].level_scale);
-      product = level * scale + $signed(ProductWidth'(stage_q[7].dequant_round));
-      shifted = ShiftedWidth'(product) <<< stage_q[7].up_shift;
-      value   = shifted >>> 3;
-      if (!value[ShiftedWidth-1] && (|value[ShiftedWidth-2:15])) begin
+      logic signed [RoundedWidth-1:0] rounded;
+      logic signed [RoundedWidth-4:0] value;
+      rounded = $signed(RoundedWidth'(dequant_product_q[idx]) ^ {RoundedWidth{negative_q[7][idx]}}) +
+          $signed(RoundedWidth'(negative_q[7][idx] ? 5 : 4));
+      value = (RoundedWidth - 3)'(rounded >>> 3);
+      if (!value[RoundedWidth-4] && (|value[RoundedWidth-5:15])) begin
         dequant_q[idx] <= CoefWidth'(32767);
-      end else if (value[ShiftedWidth-1] && !(&value[ShiftedWidth-2:15])) begin
+      end else if (value[RoundedWidth-4] && !(&value[RoundedWidth-5:15])) begin
         dequant_q[idx] <= CoefWidth'(-32768);
       end else begin
         dequant_q[idx] <= CoefWidth'(value);
       end
-      scan_q[8][idx] <= level_q[ScanFwd[2][stage_q[7].job.scan_idx][idx]];
+      scan_q[8][idx] <= signed_level[ScanFwd[2][stage_q[7].job.scan_idx][idx]];
     end
   end
 
@@ -333,7 +396,7 @@ module dy_rdo_fast
   dy_rdo_fast_rate u_rate (
       .clk_i        (clk_i),
       .weights_i    (weights_i),
-      .level_i      (level_q),
+      .magnitude_i  (magnitude_q),
       .scan_idx_i   (stage_q[7].job.scan_idx),
       .mode_bits_i  (stage_q[8].job.req.mode_bits),
       .lambda_i     (stage_q[9].job.req.lambda),
@@ -347,7 +410,7 @@ module dy_rdo_fast
   // ===========================================================================
 
   block_t inv_col_q;
-  block_t inv_row_q;
+  block_t diff_q;
 
   dy_rdo_fast_xform #(
       .Inverse (1'b1),
@@ -367,45 +430,53 @@ module dy_rdo_fast
       .y_o  (inv_col_q)
   );
 
+  // The row pass returns orig - pred - r' directly: its weights are negated,
+  // the residual enters shifted up, and the rounding constant becomes
+  // 2**(shift - 1) - 1 so that the floor of the negated sum is exact
+  localparam int unsigned ResidAddWidth = SampleBits + InvRowShift;
+
+  logic [BlkSize-1:0][ResidAddWidth-1:0] resid_up;
+
+  always_comb begin
+    for (int idx = 0; idx < BlkSize; idx++) begin
+      resid_up[idx] = ResidAddWidth'($signed(resid_q[9][idx])) << InvRowShift;
+    end
+  end
+
   dy_rdo_fast_xform #(
       .Inverse (1'b1),
       .Vertical(1'b0),
-      .Negate  (1'b0),
+      .Negate  (1'b1),
       .InWidth (CoefWidth),
-      .AddWidth(1),
+      .AddWidth(ResidAddWidth),
       .OutWidth(CoefWidth),
       .Shift   (InvRowShift),
-      .Round   (1 << (InvRowShift - 1)),
+      .Round   ((1 << (InvRowShift - 1)) - 1),
       .Clip    (1'b0)
   ) u_inv_row (
       .clk_i(clk_i),
       .dst_i(stage_q[9].job.dst),
       .x_i  (inv_col_q),
-      .add_i('0),
-      .y_o  (inv_row_q)
+      .add_i(resid_up),
+      .y_o  (diff_q)
   );
 
   // ===========================================================================
   // Stage 10: reconstruction, data beat and squared error
   // ===========================================================================
 
-  // The prediction and the residual are added after the inverse row pass,
-  // which keeps one operand out of its adder tree. The residual r' is below
-  // 2**13 in magnitude, so pred + r' and orig - pred - r' fit 16 bits.
+  // The residual r' is below 2**13 in magnitude, so orig - pred - r' and the
+  // reconstruction orig less that fit 16 bits
   block_t                                  sum;
-  block_t                                  diff;
   samples_t                                recon;
   logic     [BlkSize-1:0][SquareWidth-1:0] square_q;
 
   always_comb begin
     for (int idx = 0; idx < BlkSize; idx++) begin
-      sum[idx]  = CoefWidth'(pred_q[10][idx]) + inv_row_q[idx];
-      diff[idx] = CoefWidth'($signed(resid_q[10][idx])) - inv_row_q[idx];
+      sum[idx] = CoefWidth'(orig_q[10][idx]) - diff_q[idx];
     end
   end
 
-  // A clipped sample has error orig or orig - max, whose square is that of
-  // the inverted original, so no subtraction sits ahead of the squares
   always_comb begin
     for (int idx = 0; idx < BlkSize; idx++) begin
       if (sum[idx][CoefWidth-1]) begin
@@ -418,17 +489,28 @@ module dy_rdo_fast
     end
   end
 
+  // A clipped sample has error orig or orig - max, whose square is that of
+  // the inverted original. All three squares are formed from registers and
+  // the clip picks one, so no adder sits ahead of a square.
   always_ff @(posedge clk_i) begin
     for (int idx = 0; idx < BlkSize; idx++) begin
       logic signed [SampleBits-1:0] error;
+      logic        [SquareWidth-1:0] square_low;
+      logic        [SquareWidth-1:0] square_high;
+      logic        [SquareWidth-1:0] square_diff;
+      logic        [   BitDepth-1:0] inverted;
+      error       = $signed(diff_q[idx][SampleBits-1:0]);
+      inverted    = ~orig_q[10][idx];
+      square_low  = SquareWidth'(orig_q[10][idx]) * SquareWidth'(orig_q[10][idx]);
+      square_high = SquareWidth'(inverted) * SquareWidth'(inverted);
+      square_diff = SquareWidth'(error * error);
       if (sum[idx][CoefWidth-1]) begin
-        error = $signed({1'b0, orig_q[10][idx]});
+        square_q[idx] <= square_low;
       end else if (|sum[idx][CoefWidth-2:BitDepth]) begin
-        error = $signed({1'b0, ~orig_q[10][idx]});
+        square_q[idx] <= square_high;
       end else begin
-        error = $signed(diff[idx][SampleBits-1:0]);
+        square_q[idx] <= square_diff;
       end
-      square_q[idx] <= SquareWidth'(error * error);
     end
   end
 
@@ -453,17 +535,28 @@ module dy_rdo_fast
   // Stage 11: distortion, cost and the response register
   // ===========================================================================
 
-  // The cost has its own adder tree so that it does not wait for the SSE
-  dy_sse_t     sse;
-  dy_cost_t    cost;
-  dy_rdo_rsp_t rsp_q;
+  // The cost has its own adder tree so that it does not wait for the SSE.
+  // Sixteen squares stay below 2**(SquareWidth + 4), so both trees are that
+  // wide, and the upper cost bits take the tree's carry by selection.
+  localparam int unsigned TreeWidth = SquareWidth + 4;
+
+  localparam int unsigned CostHighWidth = CostWidth - TreeWidth;
+
+  logic        [TreeWidth-1:0] square_sum;
+  logic        [  TreeWidth:0] cost_low;
+  logic        [CostHighWidth-1:0] lambda_high;
+  logic        [CostHighWidth-1:0] lambda_high_next;
+  dy_rdo_rsp_t                 rsp_q;
+
+  assign lambda_high      = lambda_term[CostWidth-1:TreeWidth];
+  assign lambda_high_next = lambda_high + 1'b1;
 
   always_comb begin
-    sse  = '0;
-    cost = lambda_term;
+    square_sum = '0;
+    cost_low   = (TreeWidth + 1)'(lambda_term[TreeWidth-1:0]);
     for (int idx = 0; idx < BlkSize; idx++) begin
-      sse  = sse + SseWidth'(square_q[idx]);
-      cost = cost + CostWidth'(square_q[idx]);
+      square_sum = square_sum + TreeWidth'(square_q[idx]);
+      cost_low   = cost_low + (TreeWidth + 1)'(square_q[idx]);
     end
   end
 
@@ -475,9 +568,9 @@ module dy_rdo_fast
     rsp_q.y4       <= stage_q[11].job.req.y4;
     rsp_q.rdo_cand <= stage_q[11].job.req.rdo_cand;
     rsp_q.epoch    <= stage_q[11].job.req.epoch;
-    rsp_q.sse      <= sse;
+    rsp_q.sse      <= SseWidth'(square_sum);
     rsp_q.bits     <= bits;
-    rsp_q.cost     <= cost;
+    rsp_q.cost     <= {cost_low[TreeWidth] ? lambda_high_next : lambda_high, cost_low[TreeWidth-1:0]};
     rsp_q.cbf      <= cbf;
   end
 
@@ -490,19 +583,22 @@ module dy_rdo_fast
 
   always_ff @(posedge clk_i) begin
     pred_q[2] <= pred;
-    for (int stage = 3; stage <= 10; stage++) begin
-      pred_q[stage] <= pred_q[stage-1];
-    end
+    pred_q[3] <= pred_q[2];
     orig_q[3]  <= orig;
     resid_q[4] <= resid;
     for (int stage = 4; stage <= 10; stage++) begin
       orig_q[stage] <= orig_q[stage-1];
     end
-    for (int stage = 5; stage <= 10; stage++) begin
+    for (int stage = 5; stage <= 9; stage++) begin
       resid_q[stage] <= resid_q[stage-1];
     end
-    scan_q[9]  <= scan_q[8];
-    scan_q[10] <= scan_q[9];
+    negative_q[7] <= negative_q[6];
+    scan_q[9]     <= scan_q[8];
+    scan_q[10]    <= scan_q[9];
+  end
+
+  if ((29 - int'(BitDepth) - int'(Log2Size)) - (7 - int'(DequantShift)) != int'(DropBits)) begin : gen_shift_check
+    $error("dy_rdo_fast: the quantizer shift is not the up shift plus %0d", DropBits);
   end
 
   // ===========================================================================
@@ -519,7 +615,7 @@ module dy_rdo_fast
   assert property (@(posedge clk_i) disable iff (!rst_ni) req_count <= 2'd2);
   a_fast_up_shift :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                                       valid_q[7] |-> stage_q[7].up_shift <= UpShiftWidth'(MaxUpShift));
+                                       valid_q[6] |-> stage_q[6].up_shift <= UpShiftWidth'(MaxUpShift));
   a_fast_qp_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                                        issue |-> int'(head.req.qp_prime) <=

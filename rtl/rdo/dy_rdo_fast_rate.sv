@@ -10,8 +10,8 @@ module dy_rdo_fast_rate
 
     input dy_weights_t weights_i,
 
-    // Stage 1: levels in raster order
-    input logic         [BlkSize-1:0][CoefWidth-1:0] level_i,
+    // Stage 1: level magnitudes in raster order
+    input logic         [BlkSize-1:0][CoefWidth-1:0] magnitude_i,
     input dy_scan_idx_t                              scan_idx_i,
 
     // Stage 2 and 3 take the mode bits and lambda of the job then there
@@ -57,7 +57,7 @@ module dy_rdo_fast_rate
     for (int idx = 0; idx < BlkSize; idx++) begin
       logic [CoefWidth-1:0] magnitude;
       logic [          3:0] position;
-      magnitude = level_i[idx][CoefWidth-1] ? -level_i[idx] : level_i[idx];
+      magnitude = magnitude_i[idx];
       position  = 4'(ScanInv[2][scan_idx_i][idx]);
       if (magnitude != '0) begin
         nonzero = nonzero + 1'b1;
@@ -85,14 +85,27 @@ module dy_rdo_fast_rate
   // ===========================================================================
 
   // Register the weights at the port so that the sum's longest path starts
-  // at a flop. They are static while the job runs, so the extra cycle is
-  // never seen. The mode weights are read by the predictor and quadtree.
+  // at a flop. They are static while the job runs, so the two register
+  // stages are never seen. The mode weights are read by the predictor and
+  // quadtree.
+  localparam int unsigned ClassWidth = $bits(dy_weight_t) + 1;
+
   /* verilator lint_off UNUSEDSIGNAL */
   dy_weights_t weights_q;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [ClassWidth-1:0] class1_q;
+  logic [ClassWidth-1:0] class2_q;
+  logic [ClassWidth-1:0] class3_q;
+  logic [ClassWidth-1:0] class4_q;
 
+  // Every nonzero level falls in exactly one magnitude class, so the nonzero
+  // weight joins each class weight and its own product drops out of the sum
   always_ff @(posedge clk_i) begin
     weights_q <= weights_i;
+    class1_q  <= ClassWidth'(weights_q.nonzero) + ClassWidth'(weights_q.mag1);
+    class2_q  <= ClassWidth'(weights_q.nonzero) + ClassWidth'(weights_q.mag2);
+    class3_q  <= ClassWidth'(weights_q.nonzero) + ClassWidth'(weights_q.mag3);
+    class4_q  <= ClassWidth'(weights_q.nonzero) + ClassWidth'(weights_q.mag4);
   end
 
   // The bit length of the largest scan position equals the largest bit length,
@@ -105,21 +118,17 @@ module dy_rdo_fast_rate
   assign any = (nonzero_q != '0);
 
   always_comb begin
-    sum = SumWidth'(mode_bits_i);
     if (any) begin
-      sum = sum + SumWidth'(weights_q.nonzero) * SumWidth'(nonzero_q) +
-          SumWidth'(weights_q.last) * SumWidth'(last_length_q) +
-          SumWidth'(weights_q.mag1) * SumWidth'(mag1_q) +
-          SumWidth'(weights_q.mag2) * SumWidth'(mag2_q) +
-          SumWidth'(weights_q.mag3) * SumWidth'(mag3_q) +
-          SumWidth'(weights_q.mag4) * SumWidth'(mag4_q);
+      sum = SumWidth'(mode_bits_i) + SumWidth'(weights_q.last) * SumWidth'(last_length_q) +
+          SumWidth'(class1_q) * SumWidth'(mag1_q) + SumWidth'(class2_q) * SumWidth'(mag2_q) +
+          SumWidth'(class3_q) * SumWidth'(mag3_q) + SumWidth'(class4_q) * SumWidth'(mag4_q);
     end else begin
-      sum = sum + SumWidth'(weights_q.zero);
+      sum = SumWidth'(mode_bits_i) + SumWidth'(weights_q.zero);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    bits_q <= (sum > SumWidth'({BitsWidth{1'b1}})) ? '1 : BitsWidth'(sum);
+    bits_q <= (|sum[SumWidth-1:BitsWidth]) ? '1 : BitsWidth'(sum);
     cbf_q  <= any;
   end
 
