@@ -479,22 +479,28 @@ Cycle  Work                                                    Port stage
 3      forward row transform (DST for luma, DCT for chroma),
        residual
 4      forward column transform
-5      magnitude times the quantizer scale, plus the rounding
-       offset
-6      shift by ``qbits``, level and sign
-7      dequantization and clip, scan order, level counts for
-       the rate
+5      magnitude times the quantizer scale with the rounding
+       offset, reduced to two rows, and the carry out of the
+       low 17 bits
+6      upper 14 bits added, level magnitude, dequantization
+       product
+7      dequantization rounding and clip, level sign, scan
+       order, level counts for the rate
 8      inverse column transform and clip, weighted rate sum
        with mode bits
-9      inverse row transform, λ partial products
-10     prediction and residual added, recon clip and the data
-       beat, squared errors, λ term
+9      inverse row transform to the error ``orig − pred − r′``,
+       λ partial products
+10     recon as the original less the error, recon clip and
+       the data beat, squared errors, λ term
 11     SSE and J into the response register                    yes
 12     response
 =====  ======================================================  ==========
 
-The weights register is loaded in every cycle from the port. The weights
-are static while a job runs, so it adds no cycle to a TU.
+The weights register is loaded in every cycle from the port, and a second
+register holds each magnitude class weight plus the nonzero weight, because
+every nonzero level falls in exactly one class. The weighted sum then has
+four count products and the last-position product. The weights are static
+while a job runs, so the two registers add no cycle to a TU.
 
 A job issues only when three conditions hold. The load of the buffered
 stages must be idle, because both share the lane's RDO store read
@@ -844,7 +850,8 @@ prediction row   ``u_pred_row``  prediction           none, matrix negated    0 
 forward row      ``u_row``       original             prediction row result   BitDepth − 7    no
 forward column   ``u_col``       row results          none                    8               no
 inverse column   ``u_inv_col``   dequantized levels   none                    7               yes
-inverse row      ``u_inv_row``   column results       none                    20 − BitDepth   no
+inverse row      ``u_inv_row``   column results       residual shifted up,    20 − BitDepth   no
+                                                     matrix negated
 ===============  ==============  ===================  ======================  ==============  ====
 
 The forward row pass equals the transform of ``orig − pred``, because the
@@ -855,23 +862,35 @@ pass below 2^15 after its shift of BitDepth − 7, and the column pass keeps
 that bound after its shift of 8. Its largest output is 32,736, and the
 assertion ``a_fast_coef_range`` checks that every output fits 16 bits.
 
-The inverse row pass gives the residual ``r′``, and the recon stage forms
-``pred + r′`` and the error ``orig − pred − r′`` with two short adders.
-The recon step then only clips. A sample clipped to 0 has the error
-``orig``, and one clipped to the maximum has the error ``orig − max``, whose
-square equals that of the bitwise inverse of ``orig``. The squares
-therefore follow a select with no subtraction.
+The inverse row pass gives the error ``e = orig − pred − r′`` directly. Its
+matrix is negated, the residual ``orig − pred`` enters shifted up by the
+pass shift ``k``, and the rounding constant is 2^(k−1) − 1, so that the
+floor of the negated sum equals the residual less the rounded ``r′``. The
+recon stage forms ``orig − e`` with one short adder and clips it. A sample
+clipped to 0 has the error ``orig``, and one clipped to the maximum has the
+error ``orig − max``, whose square equals that of the bitwise inverse of
+``orig``. The squares of ``e``, ``orig`` and the inverse of ``orig`` are all
+formed from registers, and the clip selects one of them, so no adder sits
+ahead of a square. The response stage sums the 16 squares in 24 bits, and
+the upper 24 bits of J take the carry of that sum by selection.
 
 Quantization uses ``|C| = (C XOR s) + s`` for the sign ``s``, and the
-``+ s`` joins the product sum as a second copy of the scale. Dequantization
-multiplies the level by the 7-bit ``levelScale`` only. The product, with a
-rounding constant ``r``, is shifted left by ``u − b + 3`` and then right by
-3, where ``u = qP / 6 + 4`` and ``b`` is the dequantization ``bdShift``.
-The left shift is never negative, because ``u − b`` is at least −3, and at
-most 10. When ``u < b`` the constant ``r`` is 2^(b−u−1), which the left
-shift turns into exactly 4, and the result equals the specification's
-rounded right shift by ``b − u``. When ``u ≥ b`` the constant is 0 and the
-three low bits of the shifted product are 0, so the result is exact.
+``+ s`` joins the product rows as a second copy of the scale. The 17 rows
+(15 partial products, the scale and the rounding offset) are reduced to two
+by six levels of full adders in cycle 5, which also resolves only the carry
+out of the low 17 bits. The quantizer shift ``qbits`` always equals
+``u − b + 3 + 17``, where ``u = qP / 6 + 4`` and ``b`` is the dequantization
+``bdShift``. The scaled value has 31 bits, so only its upper 14 bits reach a
+level, and the level never meets the clamp at 32,767. Cycle 6 adds the two
+upper parts with that carry. The level magnitude is the upper part shifted
+right by ``u − b + 3``, and the same upper part with its low ``u − b + 3``
+bits cleared is the level shifted up by ``u − b + 3``. Dequantization
+multiplies that by the 7-bit ``levelScale``, with no shifter, and cycle 7
+adds the rounding constant 4, or 5 to the inverted product for a negative
+level, shifts right by 3 and clips. The shift ``u − b + 3`` is between 0 and
+10, and the result equals the specification's rounded right shift by
+``b − u`` when ``u < b`` and its exact left shift otherwise. The elaboration
+check ``gen_shift_check`` guards the constant 17.
 
 The whole fast path, including its queue, the rate estimate and the job
 tags of its twelve stages, measures 177,370 generic cells and 8,967 flops in
@@ -974,3 +993,11 @@ the slot's λ has not changed when the product is formed (``a_lambda_held``).
 The load, column and output stages of each RDO lane share one strip and
 block sequencer with its gap check (``dy_rdo_seq``). The column stage waits
 twice the size difference after a larger TU, and the other two wait once.
+
+The gap check depends on the size of the next TU, which in the load stage
+would run from the lane's queue head straight to the stage's ready output.
+The load stage therefore evaluates the check for every TU size from its own
+registers and offers one ready bit per size (``ready_o``), and the lane
+selects the bit of its queue head. The stage keeps its own copy of the
+sequencer's idle counter for this, and the assertion ``a_ready_matches_seq``
+checks that the selected bit equals the sequencer's ready.
