@@ -892,31 +892,26 @@ level, shifts right by 3 and clips. The shift ``u − b + 3`` is between 0 and
 ``b − u`` when ``u < b`` and its exact left shift otherwise. The elaboration
 check ``gen_shift_check`` guards the constant 17.
 
-The whole fast path, including its queue, the rate estimate and the job
-tags of its twelve stages, measures 177,370 generic cells and 8,967 flops in
-the 10-bit variant (``make size-dy_rdo_fast``). Before the port registers
-were added it measured 210,426 cells and 8,179 flops. The saving comes from
-the short dequantization product and the error pass that the recon stage
-replaced.
-
-The re-timed fast path has not been timed. Its run of
-``make synth-dy_rdo_fast`` stopped at the 2,400 s limit of the synthesis
-script, in the ABC mapping step, so no slack is known for it. The earlier
-fast path, synthesized alone at 575 MHz (``make synth-dy_rdo_fast``, slow
-corner, 30 % of the cycle on every port), took 181,023 cells (22,721 µm²)
-and did not meet timing. Its worst setup slack of each path group is given
-in the following table.
+The fast path, synthesized alone at 575 MHz by ``make synth-dy_rdo_fast``
+(hierarchical, slow corner, 30 % of the cycle on every port), takes 177,336
+cells (22,265 µm²) and 8,012 flops and meets timing with a worst setup slack
+of +177.2 ps, on a port path. Its worst slack of each path group is given in
+the following table.
 
 ====================================================  ==============
 Path group                                            Worst slack
 ====================================================  ==============
-forward column, inverse column, row and error passes  −44 to −67 ps
-dequantization and other stage registers              −67 ps
-prediction input to the prediction row pass           −331 ps
-original input to the forward row pass                −279 ps
-weights input to the weighted rate sum                −397 ps
-squared errors to the response output                 −534 ps
+inverse row pass (job's DST bit to the pass output)   +248.0 ps
+inverse column pass (dequantized levels)              +262.0 ps
+forward column pass                                   +293.5 ps
+stage registers of the top (squares to the response)  +394.8 ps
+rate estimate (class counts to the weighted sum)      +418.9 ps
+prediction row and forward row passes                 +516.8 ps
+original register to the data beat output port        +177.2 ps
 ====================================================  ==============
+
+The size figure of ``make size-dy_rdo_fast`` has not been measured again
+since this re-timing.
 
 
 9 Port Paths
