@@ -458,8 +458,8 @@ module dy_rdo_out
     end
   end
 
-  // Response pushed straight from the final slot, because the lane FIFO
-  // registers it
+  // Response pushed straight from the final slot, because the result
+  // register of dy_rdo takes it
   dy_rdo_rate_t final_rate;
 
   assign final_rate = entry_rate_q[final_slot.entry];
