@@ -80,9 +80,9 @@ synth_params_dy_rdo_col_large    = MaxLog2n 5 T1Slots 3 T2Slots 3
 synth_hier_dy_rdo_col_small      = 1
 synth_hier_dy_rdo_col_large      = 1
 synth_module_dy_rdo_out_small    = dy_rdo_out
-synth_params_dy_rdo_out_small    = MaxLog2n 3 SideDepth 80 T2Slots 16 NumEntries 16 PlanDepth 11
+synth_params_dy_rdo_out_small    = MaxLog2n 3 SideDepth 80 T2Slots 16 NumEntries 16 BeatPlanDepth 11 RspPlanDepth 13
 synth_module_dy_rdo_out_large    = dy_rdo_out
-synth_params_dy_rdo_out_large    = MaxLog2n 5 SideDepth 320 T2Slots 3 NumEntries 8 PlanDepth 11
+synth_params_dy_rdo_out_large    = MaxLog2n 5 SideDepth 320 T2Slots 3 NumEntries 8 BeatPlanDepth 11 RspPlanDepth 13
 
 # The lanes' and the datapath's own logic, with the stages, the 4x4 fast path
 # and the lanes as black boxes. Paths into a black box end untimed at its
