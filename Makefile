@@ -6,17 +6,25 @@ VARIANTS  := 8b 10b
 BUILD     := build
 VERILATOR ?= verilator
 SLANG     ?= slang
+VERIBLE   ?= verible-verilog-format
 YOSYS     ?= yosys
 PYTHON    ?= python3
 
-.PHONY: all lint elab test formal clean
+.PHONY: all lint lint-format elab test formal clean
 all: lint elab test
 
 # -----------------------------------------------------------------------------
 # Lint
 # -----------------------------------------------------------------------------
 
-lint: $(addprefix lint-verilator-,$(VARIANTS)) $(addprefix lint-slang-,$(VARIANTS))
+lint: $(addprefix lint-verilator-,$(VARIANTS)) $(addprefix lint-slang-,$(VARIANTS)) lint-format
+
+# Every RTL file must be left unchanged by Verible's formatter
+lint-format:
+	@command -v $(VERIBLE) > /dev/null || { echo "lint-format: FAILED, $(VERIBLE) not found"; exit 1; }
+	@status=0; for file in $(wildcard rtl/*/*.sv); do \
+	  $(VERIBLE) --verify $$file > /dev/null 2>&1 || { echo "lint-format: $$file is not formatted"; status=1; }; \
+	done; exit $$status
 
 lint-verilator-%:
 	$(VERILATOR) --lint-only -Wall --top-module dy_imd_$* rtl/lint/waivers.vlt -f rtl/dy_imd_$*.f

@@ -3,31 +3,31 @@
 // =============================================================================
 
 module dy_fifo #(
-  parameter type         data_t = logic,
-  parameter int unsigned Depth  = 4,
-  localparam int unsigned PtrWidth   = (Depth > 1) ? $clog2(Depth) : 1,
-  localparam int unsigned CountWidth = $clog2(Depth + 1)
+    parameter  type         data_t     = logic,
+    parameter  int unsigned Depth      = 4,
+    localparam int unsigned PtrWidth   = (Depth > 1) ? $clog2(Depth) : 1,
+    localparam int unsigned CountWidth = $clog2(Depth + 1)
 ) (
-  input  logic                  clk_i,
-  input  logic                  rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  input  logic                  in_valid_i,
-  output logic                  in_ready_o,
-  input  data_t                 in_data_i,
+    input  logic  in_valid_i,
+    output logic  in_ready_o,
+    input  data_t in_data_i,
 
-  output logic                  out_valid_o,
-  input  logic                  out_ready_i,
-  output data_t                 out_data_o,
+    output logic  out_valid_o,
+    input  logic  out_ready_i,
+    output data_t out_data_o,
 
-  output logic [CountWidth-1:0] count_o
+    output logic [CountWidth-1:0] count_o
 );
 
-  data_t                 mem_q [Depth];
-  logic [PtrWidth-1:0]   wr_ptr_q;
-  logic [PtrWidth-1:0]   rd_ptr_q;
-  logic [CountWidth-1:0] count_q;
-  logic                  push;
-  logic                  pop;
+  data_t                  mem_q    [Depth];
+  logic  [  PtrWidth-1:0] wr_ptr_q;
+  logic  [  PtrWidth-1:0] rd_ptr_q;
+  logic  [CountWidth-1:0] count_q;
+  logic                   push;
+  logic                   pop;
 
   assign in_ready_o  = (count_q != CountWidth'(Depth));
   assign out_valid_o = (count_q != '0);
@@ -61,9 +61,10 @@ module dy_fifo #(
   end
 
 `ifndef SYNTHESIS
-  a_no_overflow  : assert property (@(posedge clk_i) disable iff (!rst_ni)
-                                    32'(count_q) <= Depth);
-  a_out_stable   : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_no_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(count_q) <= Depth);
+  a_out_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
                                     out_valid_o && !out_ready_i |=> out_valid_o);
 `endif
 

@@ -3,11 +3,11 @@
 // =============================================================================
 
 module dy_rst_sync #(
-  parameter int unsigned Stages = 2
+    parameter int unsigned Stages = 2
 ) (
-  input  logic clk_i,
-  input  logic rst_ni,
-  output logic rst_no
+    input  logic clk_i,
+    input  logic rst_ni,
+    output logic rst_no
 );
 
   logic [Stages-1:0] sync_q;
@@ -23,7 +23,8 @@ module dy_rst_sync #(
   assign rst_no = sync_q[Stages-1];
 
 `ifndef SYNTHESIS
-  a_release_late : assert property (@(posedge clk_i) $rose(rst_no) |-> rst_ni);
+  a_release_late :
+  assert property (@(posedge clk_i) $rose(rst_no) |-> rst_ni);
 `endif
 
 endmodule

@@ -254,11 +254,11 @@ module dy_nbr_line
   // Every block that reaches the CTU's bottom row writes its bottom row here.
   // A parent that wins later writes again over its children.
   always_comb begin
-    int unsigned   groups;
-    logic [2:0]    size_mask;
-    logic          luma;
-    logic          at_bottom;
-    dy_ctu_coord_t ctu_x;
+    int unsigned         groups;
+    logic          [2:0] size_mask;
+    logic                luma;
+    logic                at_bottom;
+    dy_ctu_coord_t       ctu_x;
     groups = groups_of(commit_i.level);
     size_mask = 3'(groups - 1);
     luma = (commit_i.plane == PlaneY);
@@ -274,8 +274,7 @@ module dy_nbr_line
       line_ram_we[b] = commit_fire_i && at_bottom
                     && (((3'(b) ^ commit_i.x4[2:0]) & ~size_mask) == '0);
       for (int i = 0; i < LineRamWordSize; i++) begin
-        line_ram_wdata[b][SampleWidth*i+:SampleWidth] =
-            commit_i.bottom[{3'(b) & size_mask, 2'(i)}];
+        line_ram_wdata[b][SampleWidth*i+:SampleWidth] = commit_i.bottom[{3'(b)&size_mask, 2'(i)}];
       end
     end
   end

@@ -44,28 +44,28 @@ module dy_nbr_tile
     output dy_sample_t [1:0]                  corner_c_o
 );
 
-  dy_sample_t  [  LumaSpan-1:0]                  line_y_q;
-  dy_sample_t  [  LumaSpan-1:0]                  col_y_q;
-  dy_sample_t  [ LumaAbove-1:0]                  above_y_q;
-  dy_sample_t  [ LumaDiags-1:0]                  diag_y_q;
-  dy_sample_t                                    corner_y_q;
-  dy_sample_t                                    corner_y_next_q;
-  dy_mode_t    [LumaGroups-1:0]                  mode_line_q;
-  dy_mode_t    [LumaGroups-1:0]                  mode_col_q;
+  dy_sample_t [  LumaSpan-1:0]                  line_y_q;
+  dy_sample_t [  LumaSpan-1:0]                  col_y_q;
+  dy_sample_t [ LumaAbove-1:0]                  above_y_q;
+  dy_sample_t [ LumaDiags-1:0]                  diag_y_q;
+  dy_sample_t                                   corner_y_q;
+  dy_sample_t                                   corner_y_next_q;
+  dy_mode_t   [LumaGroups-1:0]                  mode_line_q;
+  dy_mode_t   [LumaGroups-1:0]                  mode_col_q;
 
-  dy_sample_t  [           1:0][ ChromaSpan-1:0] line_c_q;
-  dy_sample_t  [           1:0][ ChromaSpan-1:0] col_c_q;
-  dy_sample_t  [           1:0][ChromaAbove-1:0] above_c_q;
-  dy_sample_t  [           1:0][ChromaDiags-1:0] diag_c_q;
-  dy_sample_t  [           1:0]                  corner_c_q;
-  dy_sample_t  [           1:0]                  corner_c_next_q;
+  dy_sample_t [           1:0][ ChromaSpan-1:0] line_c_q;
+  dy_sample_t [           1:0][ ChromaSpan-1:0] col_c_q;
+  dy_sample_t [           1:0][ChromaAbove-1:0] above_c_q;
+  dy_sample_t [           1:0][ChromaDiags-1:0] diag_c_q;
+  dy_sample_t [           1:0]                  corner_c_q;
+  dy_sample_t [           1:0]                  corner_c_next_q;
 
-  logic                                          commit_luma;
-  logic        [           1:0]                  commit_chroma;
-  dy_pos_t                                       size_mask;
-  logic        [  LumaDiags-1:0]                 diag_hit;
-  logic        [  LumaDiags-1:0][           2:0] diag_cell;
-  logic        [  LumaDiags-1:0]                 diag_right;
+  logic                                         commit_luma;
+  logic       [           1:0]                  commit_chroma;
+  dy_pos_t                                      size_mask;
+  logic       [ LumaDiags-1:0]                  diag_hit;
+  logic       [ LumaDiags-1:0][            2:0] diag_cell;
+  logic       [ LumaDiags-1:0]                  diag_right;
 
   assign commit_luma      = commit_we_i && (commit_i.plane == PlaneY);
   assign commit_chroma[0] = commit_we_i && (commit_i.plane == PlaneCb);

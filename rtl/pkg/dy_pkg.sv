@@ -16,92 +16,84 @@ package dy_pkg;
     int unsigned MaxOutstanding;  // AXI read bursts in flight
   } dy_cfg_t;
 
-  localparam dy_cfg_t DyCfg8bit = '{
-    BitDepth:       8,
-    NumRdoCand:     1,
-    MaxOutstanding: 16
-  };
+  localparam dy_cfg_t DyCfg8bit = '{BitDepth: 8, NumRdoCand: 1, MaxOutstanding: 16};
 
-  localparam dy_cfg_t DyCfg10bit = '{
-    BitDepth:       10,
-    NumRdoCand:     2,
-    MaxOutstanding: 16
-  };
+  localparam dy_cfg_t DyCfg10bit = '{BitDepth: 10, NumRdoCand: 2, MaxOutstanding: 16};
 
   // ===========================================================================
   // Fixed geometry and widths
   // ===========================================================================
 
-  localparam int unsigned NumTiles      = 4;
-  localparam int unsigned MaxRdoCand    = 2;
-  localparam int unsigned CtuSize       = 64;
-  localparam int unsigned RegionSize    = 32;
-  localparam int unsigned NumLevels     = 4;     // 4x4, 8x8, 16x16, 32x32
-  localparam int unsigned MaxCand       = 6;     // candidate list length
-  localparam int unsigned SampleWidth   = 10;    // samples carried at 10 bits
-  localparam int unsigned CoefWidth     = 16;
-  localparam int unsigned CostWidth     = 48;
-  localparam int unsigned SatdWidth     = 32;
-  localparam int unsigned BitsWidth     = 24;    // UQ20.4 bits
-  localparam int unsigned SseWidth      = 32;
-  localparam int unsigned LambdaWidth   = 28;    // UQ20.8
-  localparam int unsigned LambdaSatdW   = 20;    // UQ12.8
-  localparam int unsigned WeightWidth   = 12;    // UQ8.4 bits
-  localparam int unsigned ThreshWidth   = 32;
-  localparam int unsigned QpWidth       = 7;     // two's complement
-  localparam int unsigned NumQpEntries  = 52;
-  localparam int unsigned EpochWidth    = 2;
-  localparam int unsigned CtuCoordWidth = 6;     // CTU column or row
-  localparam int unsigned PicDimWidth   = 13;    // up to 4096
-  localparam int unsigned AddrWidth     = 40;
-  localparam int unsigned StrideWidth   = 16;
-  localparam int unsigned TagWidth      = 4;
-  localparam int unsigned ApbAddrWidth  = 12;
-  localparam int unsigned ApbDataWidth  = 32;
-  localparam int unsigned StreamWidth   = 128;
+  localparam int unsigned NumTiles = 4;
+  localparam int unsigned MaxRdoCand = 2;
+  localparam int unsigned CtuSize = 64;
+  localparam int unsigned RegionSize = 32;
+  localparam int unsigned NumLevels = 4;  // 4x4, 8x8, 16x16, 32x32
+  localparam int unsigned MaxCand = 6;  // candidate list length
+  localparam int unsigned SampleWidth = 10;  // samples carried at 10 bits
+  localparam int unsigned CoefWidth = 16;
+  localparam int unsigned CostWidth = 48;
+  localparam int unsigned SatdWidth = 32;
+  localparam int unsigned BitsWidth = 24;  // UQ20.4 bits
+  localparam int unsigned SseWidth = 32;
+  localparam int unsigned LambdaWidth = 28;  // UQ20.8
+  localparam int unsigned LambdaSatdW = 20;  // UQ12.8
+  localparam int unsigned WeightWidth = 12;  // UQ8.4 bits
+  localparam int unsigned ThreshWidth = 32;
+  localparam int unsigned QpWidth = 7;  // two's complement
+  localparam int unsigned NumQpEntries = 52;
+  localparam int unsigned EpochWidth = 2;
+  localparam int unsigned CtuCoordWidth = 6;  // CTU column or row
+  localparam int unsigned PicDimWidth = 13;  // up to 4096
+  localparam int unsigned AddrWidth = 40;
+  localparam int unsigned StrideWidth = 16;
+  localparam int unsigned TagWidth = 4;
+  localparam int unsigned ApbAddrWidth = 12;
+  localparam int unsigned ApbDataWidth = 32;
+  localparam int unsigned StreamWidth = 128;
 
   // Reference set spans left[0..63], corner, top[0..63]
-  localparam int unsigned RefSpan       = 64;
-  localparam int unsigned MdWordSamples = 32;    // one aligned 8x4 block
-  localparam int unsigned LaneSamples   = 16;    // RDO lane width
-  localparam int unsigned RdoLanes      = 2;     // each with its own result port
-  localparam int unsigned RdoLaneSmall  = 0;     // luma 4x4 and 8x8, chroma 4x4
-  localparam int unsigned RdoLaneLarge  = 1;
-  localparam int unsigned PredSamples   = 32;    // predictor width
+  localparam int unsigned RefSpan = 64;
+  localparam int unsigned MdWordSamples = 32;  // one aligned 8x4 block
+  localparam int unsigned LaneSamples = 16;  // RDO lane width
+  localparam int unsigned RdoLanes = 2;  // each with its own result port
+  localparam int unsigned RdoLaneSmall = 0;  // luma 4x4 and 8x8, chroma 4x4
+  localparam int unsigned RdoLaneLarge = 1;
+  localparam int unsigned PredSamples = 32;  // predictor width
 
-  typedef logic [SampleWidth-1:0]        dy_sample_t;
-  typedef logic signed [CoefWidth-1:0]   dy_coef_t;
-  typedef logic [CostWidth-1:0]          dy_cost_t;
-  typedef logic [SatdWidth-1:0]          dy_satd_t;
-  typedef logic [BitsWidth-1:0]          dy_bits_t;
-  typedef logic [SseWidth-1:0]           dy_sse_t;
-  typedef logic [LambdaWidth-1:0]        dy_lambda_t;
-  typedef logic [LambdaSatdW-1:0]        dy_lambda_satd_t;
-  typedef logic [WeightWidth-1:0]        dy_weight_t;
-  typedef logic [ThreshWidth-1:0]        dy_thresh_t;
-  typedef logic signed [QpWidth-1:0]     dy_qp_t;
-  typedef logic [5:0]                    dy_qp_prime_t;  // Qp'Y or Qp'C, 0..63
-  typedef logic [5:0]                    dy_mode_t;      // 0 planar, 1 DC, 2..34
-  typedef logic [1:0]                    dy_tile_t;
-  typedef logic [1:0]                    dy_level_t;     // 0:4 1:8 2:16 3:32
-  typedef logic [3:0]                    dy_pos_t;       // 4-sample units in CTU
-  typedef logic [EpochWidth-1:0]         dy_epoch_t;
-  typedef logic [CtuCoordWidth-1:0]      dy_ctu_coord_t;
-  typedef logic [PicDimWidth-1:0]        dy_pic_dim_t;
-  typedef logic [AddrWidth-1:0]          dy_addr_t;
-  typedef logic [StrideWidth-1:0]        dy_stride_t;
-  typedef logic [TagWidth-1:0]           dy_tag_t;
-  typedef logic [2:0]                    dy_cand_idx_t;
+  typedef logic [SampleWidth-1:0] dy_sample_t;
+  typedef logic signed [CoefWidth-1:0] dy_coef_t;
+  typedef logic [CostWidth-1:0] dy_cost_t;
+  typedef logic [SatdWidth-1:0] dy_satd_t;
+  typedef logic [BitsWidth-1:0] dy_bits_t;
+  typedef logic [SseWidth-1:0] dy_sse_t;
+  typedef logic [LambdaWidth-1:0] dy_lambda_t;
+  typedef logic [LambdaSatdW-1:0] dy_lambda_satd_t;
+  typedef logic [WeightWidth-1:0] dy_weight_t;
+  typedef logic [ThreshWidth-1:0] dy_thresh_t;
+  typedef logic signed [QpWidth-1:0] dy_qp_t;
+  typedef logic [5:0] dy_qp_prime_t;  // Qp'Y or Qp'C, 0..63
+  typedef logic [5:0] dy_mode_t;  // 0 planar, 1 DC, 2..34
+  typedef logic [1:0] dy_tile_t;
+  typedef logic [1:0] dy_level_t;  // 0:4 1:8 2:16 3:32
+  typedef logic [3:0] dy_pos_t;  // 4-sample units in CTU
+  typedef logic [EpochWidth-1:0] dy_epoch_t;
+  typedef logic [CtuCoordWidth-1:0] dy_ctu_coord_t;
+  typedef logic [PicDimWidth-1:0] dy_pic_dim_t;
+  typedef logic [AddrWidth-1:0] dy_addr_t;
+  typedef logic [StrideWidth-1:0] dy_stride_t;
+  typedef logic [TagWidth-1:0] dy_tag_t;
+  typedef logic [2:0] dy_cand_idx_t;
 
-  localparam dy_level_t Level4  = 2'd0;
-  localparam dy_level_t Level8  = 2'd1;
+  localparam dy_level_t Level4 = 2'd0;
+  localparam dy_level_t Level8 = 2'd1;
   localparam dy_level_t Level16 = 2'd2;
   localparam dy_level_t Level32 = 2'd3;
 
   localparam dy_mode_t ModePlanar = 6'd0;
-  localparam dy_mode_t ModeDc     = 6'd1;
-  localparam dy_mode_t ModeHor    = 6'd10;
-  localparam dy_mode_t ModeVer    = 6'd26;
+  localparam dy_mode_t ModeDc = 6'd1;
+  localparam dy_mode_t ModeHor = 6'd10;
+  localparam dy_mode_t ModeVer = 6'd26;
 
   typedef enum logic [1:0] {
     PlaneY  = 2'd0,
@@ -130,13 +122,13 @@ package dy_pkg;
 
   // Rate-estimator weights, all UQ8.4 bits
   typedef struct packed {
-    dy_weight_t zero;       // TU with no nonzero coefficient
-    dy_weight_t nonzero;    // per nonzero coefficient
-    dy_weight_t last;       // per bit of the last scan position
-    dy_weight_t mag1;       // |c| = 1
-    dy_weight_t mag2;       // |c| = 2
-    dy_weight_t mag3;       // 3 <= |c| <= 15
-    dy_weight_t mag4;       // |c| >= 16
+    dy_weight_t zero;          // TU with no nonzero coefficient
+    dy_weight_t nonzero;       // per nonzero coefficient
+    dy_weight_t last;          // per bit of the last scan position
+    dy_weight_t mag1;          // |c| = 1
+    dy_weight_t mag2;          // |c| = 2
+    dy_weight_t mag3;          // 3 <= |c| <= 15
+    dy_weight_t mag4;          // |c| >= 16
     dy_weight_t mpm0;
     dy_weight_t mpm12;
     dy_weight_t rem;
@@ -179,7 +171,7 @@ package dy_pkg;
     dy_ctu_coord_t ctu_x;
     dy_ctu_coord_t ctu_y;
     dy_qp_t        qp;
-    logic          last;     // last CTU of the tile
+    logic          last;   // last CTU of the tile
   } dy_ctu_info_t;
 
   // CTU being decided, with its lambda pair and quantizer indices
@@ -202,8 +194,8 @@ package dy_pkg;
   typedef struct packed {
     dy_tile_t   tile;
     dy_plane_e  plane;
-    logic [2:0] blk_x;   // 8-sample column
-    logic [3:0] blk_y;   // 4-row group
+    logic [2:0] blk_x;  // 8-sample column
+    logic [3:0] blk_y;  // 4-row group
   } dy_md_req_t;
 
   typedef struct packed {
@@ -214,12 +206,12 @@ package dy_pkg;
   typedef struct packed {
     dy_tile_t  tile;
     dy_plane_e plane;
-    dy_pos_t   x4;       // 4-sample column in the CTU (chroma 0..7)
+    dy_pos_t   x4;     // 4-sample column in the CTU (chroma 0..7)
     dy_pos_t   y4;
   } dy_rdo_orig_req_t;
 
   typedef struct packed {
-    dy_sample_t [LaneSamples-1:0] samples;    // raster, 4 wide
+    dy_sample_t [LaneSamples-1:0] samples;  // raster, 4 wide
   } dy_rdo_orig_rsp_t;
 
   // ===========================================================================
@@ -239,10 +231,10 @@ package dy_pkg;
     dy_pos_t  y4;
   } dy_prune_rd_t;
 
-  localparam int unsigned NumPruneLevels = 3;    // 8x8, 16x16, 32x32
+  localparam int unsigned NumPruneLevels = 3;  // 8x8, 16x16, 32x32
 
   typedef struct packed {
-    dy_prune_modes_t [NumPruneLevels-1:0] blk;   // index 0 is the 8x8 block
+    dy_prune_modes_t [NumPruneLevels-1:0] blk;  // index 0 is the 8x8 block
   } dy_prune_rsp_t;
 
   // ===========================================================================
@@ -262,8 +254,8 @@ package dy_pkg;
 
   // Reference slots per tile: 0..3 luma levels, 4 Cb, 5 Cr
   localparam int unsigned NumRefSlots = 6;
-  localparam int unsigned SlotCb      = 4;
-  localparam int unsigned SlotCr      = 5;
+  localparam int unsigned SlotCb = 4;
+  localparam int unsigned SlotCr = 5;
   typedef logic [2:0] dy_ref_slot_t;
 
   typedef struct packed {
@@ -279,25 +271,25 @@ package dy_pkg;
   } dy_ref_line_t;
 
   typedef struct packed {
-    logic [2:0]                  num;
-    dy_mode_t [MaxCand-1:0]      list;
-    dy_mode_t [2:0]              mpm;
+    logic [2:0]             num;
+    dy_mode_t [MaxCand-1:0] list;
+    dy_mode_t [2:0]         mpm;
   } dy_cand_list_t;
 
   typedef struct packed {
     dy_ref_line_t  raw;
-    dy_ref_line_t  filtered;   // [1 2 1] or strong 32x32, luma 8..32 only
+    dy_ref_line_t  filtered;  // [1 2 1] or strong 32x32, luma 8..32 only
     dy_cand_list_t cand;
   } dy_ref_set_t;
 
   // Edge commit of a decided block: bottom row, right column and mode
   typedef struct packed {
-    dy_tile_t                 tile;
-    dy_plane_e                plane;
-    dy_level_t                level;   // block size, in that plane's samples
-    dy_pos_t                  x4;      // in that plane's 4-sample units
-    dy_pos_t                  y4;
-    dy_mode_t                 mode;
+    dy_tile_t                    tile;
+    dy_plane_e                   plane;
+    dy_level_t                   level;   // block size, in that plane's samples
+    dy_pos_t                     x4;      // in that plane's 4-sample units
+    dy_pos_t                     y4;
+    dy_mode_t                    mode;
     dy_sample_t [RegionSize-1:0] bottom;
     dy_sample_t [RegionSize-1:0] right;
   } dy_nbr_commit_t;
@@ -319,10 +311,10 @@ package dy_pkg;
     dy_pos_t       x4;
     dy_pos_t       y4;
     dy_plane_e     plane;
-    dy_cand_idx_t  cand;      // list index, RDO slot or chroma candidate
-    dy_mode_t      mode;      // RDO and chroma passes
-    logic [1:0]    strip;     // 8-row strip of a 32x32
-    logic          last;      // last pass of this PU's RMD
+    dy_cand_idx_t  cand;   // list index, RDO slot or chroma candidate
+    dy_mode_t      mode;   // RDO and chroma passes
+    logic [1:0]    strip;  // 8-row strip of a 32x32
+    logic          last;   // last pass of this PU's RMD
     dy_epoch_t     epoch;
   } dy_pass_t;
 
@@ -370,31 +362,31 @@ package dy_pkg;
   } dy_rdo_req_t;
 
   typedef struct packed {
-    dy_tile_t     tile;
-    dy_plane_e    plane;
-    dy_level_t    level;
-    dy_pos_t      x4;
-    dy_pos_t      y4;
-    logic         rdo_cand;
-    dy_epoch_t    epoch;
-    dy_sse_t      sse;
-    dy_bits_t     bits;       // TU rate plus mode bits
-    dy_cost_t     cost;
-    logic         cbf;
+    dy_tile_t  tile;
+    dy_plane_e plane;
+    dy_level_t level;
+    dy_pos_t   x4;
+    dy_pos_t   y4;
+    logic      rdo_cand;
+    dy_epoch_t epoch;
+    dy_sse_t   sse;
+    dy_bits_t  bits;      // TU rate plus mode bits
+    dy_cost_t  cost;
+    logic      cbf;
   } dy_rdo_rsp_t;
 
   // Recon beat and coefficient beat of the same number, before the response
   typedef struct packed {
-    dy_tile_t                      tile;
-    dy_plane_e                     plane;
-    dy_level_t                     level;
-    dy_pos_t                       x4;
-    dy_pos_t                       y4;
-    logic                          rdo_cand;
-    dy_epoch_t                     epoch;
-    logic [5:0]                    beat;     // 16-entry beat in the TU
-    dy_sample_t [LaneSamples-1:0]  recon;    // raster over the TU
-    dy_coef_t [LaneSamples-1:0]    coef;     // levels in scan order
+    dy_tile_t                     tile;
+    dy_plane_e                    plane;
+    dy_level_t                    level;
+    dy_pos_t                      x4;
+    dy_pos_t                      y4;
+    logic                         rdo_cand;
+    dy_epoch_t                    epoch;
+    logic [5:0]                   beat;      // 16-entry beat in the TU
+    dy_sample_t [LaneSamples-1:0] recon;     // raster over the TU
+    dy_coef_t [LaneSamples-1:0]   coef;      // levels in scan order
   } dy_rdo_data_t;
 
   // ===========================================================================
@@ -403,34 +395,34 @@ package dy_pkg;
 
   // Per 8x8 block of a region, z-order
   typedef struct packed {
-    logic                in_pic;
-    logic                cu_origin;
-    logic [1:0]          log2_size_m3;   // 0: 8, 1: 16, 2: 32
-    logic                part_nxn;
-    dy_mode_t [3:0]      luma_mode;
-    logic [3:0]          cbf_luma;
-    logic                cbf_cb;
-    logic                cbf_cr;
-    logic [2:0]          chroma_ipm;     // intra_chroma_pred_mode, 0 or 4
-    dy_mode_t            chroma_mode;
-    logic [3:0][1:0]     mpm_idx;
-    logic [3:0]          mpm_flag;
-    logic [3:0][4:0]     rem_mode;
+    logic            in_pic;
+    logic            cu_origin;
+    logic [1:0]      log2_size_m3;  // 0: 8, 1: 16, 2: 32
+    logic            part_nxn;
+    dy_mode_t [3:0]  luma_mode;
+    logic [3:0]      cbf_luma;
+    logic            cbf_cb;
+    logic            cbf_cr;
+    logic [2:0]      chroma_ipm;    // intra_chroma_pred_mode, 0 or 4
+    dy_mode_t        chroma_mode;
+    logic [3:0][1:0] mpm_idx;
+    logic [3:0]      mpm_flag;
+    logic [3:0][4:0] rem_mode;
   } dy_blk_info_t;
 
   typedef struct packed {
-    dy_tile_t                tile;
-    logic                    buffer;    // region store buffer holding it
-    dy_ctu_coord_t           ctu_x;
-    dy_ctu_coord_t           ctu_y;
-    dy_qp_t                  qp;
-    logic [1:0]              region;
-    logic                    first;     // first region of the CTU
-    logic                    last;      // last region of the CTU
-    logic                    ctu_last;  // last CTU of the tile
-    logic                    split32;
-    logic [3:0]              split16;
-    dy_blk_info_t [15:0]     blk;
+    dy_tile_t            tile;
+    logic                buffer;    // region store buffer holding it
+    dy_ctu_coord_t       ctu_x;
+    dy_ctu_coord_t       ctu_y;
+    dy_qp_t              qp;
+    logic [1:0]          region;
+    logic                first;     // first region of the CTU
+    logic                last;      // last region of the CTU
+    logic                ctu_last;  // last CTU of the tile
+    logic                split32;
+    logic [3:0]          split16;
+    dy_blk_info_t [15:0] blk;
   } dy_region_info_t;
 
   // Region store read, answered one cycle later. A coefficient read returns
@@ -448,9 +440,7 @@ package dy_pkg;
     logic [5:0] beat;
   } dy_region_rd_t;
 
-  typedef struct packed {
-    logic [LaneSamples-1:0][CoefWidth-1:0] data;
-  } dy_region_rd_rsp_t;
+  typedef struct packed {logic [LaneSamples-1:0][CoefWidth-1:0] data;} dy_region_rd_rsp_t;
 
   // ===========================================================================
   // External bus structs, default widths
@@ -511,14 +501,12 @@ package dy_pkg;
     logic                   tvalid;
   } dy_axis_req_t;
 
-  typedef struct packed {
-    logic tready;
-  } dy_axis_rsp_t;
+  typedef struct packed {logic tready;} dy_axis_rsp_t;
 
-  localparam logic [1:0] AxiRespOkay   = 2'b00;
+  localparam logic [1:0] AxiRespOkay = 2'b00;
   localparam logic [1:0] AxiRespSlverr = 2'b10;
   localparam logic [1:0] AxiRespDecerr = 2'b11;
-  localparam logic [1:0] AxiBurstIncr  = 2'b01;
+  localparam logic [1:0] AxiBurstIncr = 2'b01;
 
   // ===========================================================================
   // Fetch read bursts
@@ -526,18 +514,18 @@ package dy_pkg;
 
   // Read burst in flight, queued in issue order
   typedef struct packed {
-    logic          qpmap;      // QP-map beat, else plane samples
-    dy_tile_t      tile;
-    logic          half;
-    dy_plane_e     plane;
-    logic [5:0]    row;        // row in the CTU plane
-    logic [2:0]    beat;       // first beat in the row
-    logic [2:0]    len;        // beats minus one
-    logic          group_end;  // ends row 3 of a 4-row group
-    logic          ctu_end;    // ends the CTU
-    logic [3:0]    width8;     // in-picture luma width, 8-sample units
-    logic [3:0]    byte_sel;   // QP byte in the beat
-    dy_addr_t      addr;
+    logic       qpmap;      // QP-map beat, else plane samples
+    dy_tile_t   tile;
+    logic       half;
+    dy_plane_e  plane;
+    logic [5:0] row;        // row in the CTU plane
+    logic [2:0] beat;       // first beat in the row
+    logic [2:0] len;        // beats minus one
+    logic       group_end;  // ends row 3 of a 4-row group
+    logic       ctu_end;    // ends the CTU
+    logic [3:0] width8;     // in-picture luma width, 8-sample units
+    logic [3:0] byte_sel;   // QP byte in the beat
+    dy_addr_t   addr;
   } dy_fetch_burst_t;
 
 endpackage

@@ -136,28 +136,28 @@ module dy_pred
   // Pass accept and reference read
   // ===========================================================================
 
-  logic           ctx_push;
-  logic           ctx_pop;
-  logic           ctx_valid;
-  ctx_t           ctx_in;
-  ctx_t           ctx_head;
-  logic           fifo_valid;
-  ctx_t           fifo_head;
-  logic     [1:0] ctx_count;
-  logic           request_valid_q;
-  dy_pass_t       request_pass_q;
-  dy_ref_slot_t   request_slot_q;
-  dy_ref_slot_t   pass_slot;
-  logic           build_valid_q;
-  dy_pass_t       build_pass_q;
-  logic           pass_accept;
-  logic           ctx_ready;
+  logic               ctx_push;
+  logic               ctx_pop;
+  logic               ctx_valid;
+  ctx_t               ctx_in;
+  ctx_t               ctx_head;
+  logic               fifo_valid;
+  ctx_t               fifo_head;
+  logic         [1:0] ctx_count;
+  logic               request_valid_q;
+  dy_pass_t           request_pass_q;
+  dy_ref_slot_t       request_slot_q;
+  dy_ref_slot_t       pass_slot;
+  logic               build_valid_q;
+  dy_pass_t           build_pass_q;
+  logic               pass_accept;
+  logic               ctx_ready;
 
   // The reference read leaves from a register in the cycle after the accept,
   // to keep pass_i off ref_req_o. The set is in the neighbor manager's
   // response register one cycle later, at the build.
   assign pass_ready_o = (32'(ctx_count) + 32'(build_valid_q) + 32'(request_valid_q)) < CtxDepth;
-  assign pass_accept = pass_valid_i && pass_ready_o;
+  assign pass_accept  = pass_valid_i && pass_ready_o;
 
   always_comb begin
     pass_slot = dy_ref_slot_t'(pass_i.level);
@@ -488,14 +488,14 @@ module dy_pred
 
   typedef logic [OrigPtrWidth-1:0] orig_ptr_t;
 
-  dy_md_rsp_t [OrigDepth-1:0] orig_buf_q;
-  orig_ptr_t                  orig_wr_q;
-  orig_ptr_t                  orig_rd_q;
+  dy_md_rsp_t [ OrigDepth-1:0] orig_buf_q;
+  orig_ptr_t                   orig_wr_q;
+  orig_ptr_t                   orig_rd_q;
   logic       [OrigPtrWidth:0] orig_count_q;
-  dy_md_rsp_t                 orig_word;
-  dy_md_rsp_t                 orig_p_q;
-  dy_md_rsp_t                 orig_s_q;
-  dy_md_rsp_t                 orig_r_q;
+  dy_md_rsp_t                  orig_word;
+  dy_md_rsp_t                  orig_p_q;
+  dy_md_rsp_t                  orig_s_q;
+  dy_md_rsp_t                  orig_r_q;
 
   assign md_use    = m_valid_q && m_beat_q.info.rmd;
   assign orig_word = (orig_count_q == '0) ? md_rsp_i : orig_buf_q[orig_rd_q];

@@ -11,19 +11,19 @@ module dy_pred_short
     input logic clk_i,
     input logic rst_ni,
 
-    input logic                          block_valid_i,
-    input dy_pass_t                      block_pass_i,
-    input logic                          block_rmd_i,
-    input logic                          block_quad_i,
-    input logic                          block_second_i,
-    input logic                          block_accumulate_i,
-    input logic                          block_add_rate_i,
-    input logic                          block_last_i,
-    input dy_mode_t [1:0]                block_mode_i,
-    input logic          [RateWidth-1:0] block_rate_i,
-    input dy_mode_t [2:0]                block_mpm_i,
-    input logic     [2:0]                block_num_i,
-    input dy_satd_t [1:0]                satd_i,
+    input logic                     block_valid_i,
+    input dy_pass_t                 block_pass_i,
+    input logic                     block_rmd_i,
+    input logic                     block_quad_i,
+    input logic                     block_second_i,
+    input logic                     block_accumulate_i,
+    input logic                     block_add_rate_i,
+    input logic                     block_last_i,
+    input dy_mode_t [          1:0] block_mode_i,
+    input logic     [RateWidth-1:0] block_rate_i,
+    input dy_mode_t [          2:0] block_mpm_i,
+    input logic     [          2:0] block_num_i,
+    input dy_satd_t [          1:0] satd_i,
 
     // Block of the next cycle, for the registered accumulator selects
     input dy_tile_t     next_tile_i,
@@ -77,10 +77,10 @@ module dy_pred_short
   // from the block of the next cycle. They replace the tile, level and
   // candidate fields as read and write selects, whose fanout over thousands
   // of flops is too slow.
-  logic [NumTiles-1:0][NumLevels-1:0][MaxCand-1:0] acc_hot_q;
-  logic [NumTiles-1:0][NumLevels-1:0]              pu_hot_q;
-  logic [NumTiles-1:0]                             tile_hot_q;
-  logic [NumTiles-1:0][NumLevels-1:0]              retire_hot_q;
+  logic      [NumTiles-1:0][NumLevels-1:0][MaxCand-1:0] acc_hot_q;
+  logic      [NumTiles-1:0][NumLevels-1:0]              pu_hot_q;
+  logic      [NumTiles-1:0]                             tile_hot_q;
+  logic      [NumTiles-1:0][NumLevels-1:0]              retire_hot_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -88,12 +88,12 @@ module dy_pred_short
       pu_hot_q   <= '0;
       tile_hot_q <= '0;
     end else begin
-      acc_hot_q                                        <= '0;
-      pu_hot_q                                         <= '0;
-      tile_hot_q                                       <= '0;
+      acc_hot_q                                         <= '0;
+      pu_hot_q                                          <= '0;
+      tile_hot_q                                        <= '0;
       acc_hot_q[next_tile_i][next_level_i][next_cand_i] <= 1'b1;
-      pu_hot_q[next_tile_i][next_level_i]              <= 1'b1;
-      tile_hot_q[next_tile_i]                          <= 1'b1;
+      pu_hot_q[next_tile_i][next_level_i]               <= 1'b1;
+      tile_hot_q[next_tile_i]                           <= 1'b1;
     end
   end
 
@@ -166,13 +166,13 @@ module dy_pred_short
   // this stage and skips the retire stage.
   localparam int unsigned NumItems = NumRdoCand + 2;
 
-  entry_t [NumTiles-1:0][NumRdoCand-1:0] best_q;
-  entry_t [ NumItems-1:0]                item;
-  logic   [ NumItems-1:0]                item_valid;
-  logic   [ NumItems-1:0][2:0]           item_rank;
-  entry_t [NumRdoCand-1:0]               best_d;
-  logic                                  quad_we;
-  logic                                  quad_done;
+  entry_t [  NumTiles-1:0][NumRdoCand-1:0] best_q;
+  entry_t [  NumItems-1:0]                 item;
+  logic   [  NumItems-1:0]                 item_valid;
+  logic   [  NumItems-1:0][           2:0] item_rank;
+  entry_t [NumRdoCand-1:0]                 best_d;
+  logic                                    quad_we;
+  logic                                    quad_done;
 
   assign quad_we   = block_valid_i && block_accumulate_i && block_quad_i;
   assign quad_done = quad_we && block_pass_i.last;
@@ -181,18 +181,18 @@ module dy_pred_short
     for (int r = 0; r < NumRdoCand; r++) begin
       item[r] = '0;
       for (int t = 0; t < NumTiles; t++) begin
-        item[r] = item[r] | (best_q[t][r] & {$bits(entry_t){tile_hot_q[t]}});
+        item[r] = item[r] | (best_q[t][r] & {$bits(entry_t) {tile_hot_q[t]}});
       end
       item_valid[r] = !pu_restart && (32'(block_pass_i.cand) > r);
     end
-    item[NumRdoCand].cost       = satd_i[0];
-    item[NumRdoCand].idx        = block_pass_i.cand;
-    item[NumRdoCand].mode       = block_mode_i[0];
-    item_valid[NumRdoCand]      = 1'b1;
-    item[NumRdoCand+1].cost     = satd_i[1];
-    item[NumRdoCand+1].idx      = block_pass_i.cand + 3'd1;
-    item[NumRdoCand+1].mode     = block_mode_i[1];
-    item_valid[NumRdoCand+1]    = block_second_i;
+    item[NumRdoCand].cost    = satd_i[0];
+    item[NumRdoCand].idx     = block_pass_i.cand;
+    item[NumRdoCand].mode    = block_mode_i[0];
+    item_valid[NumRdoCand]   = 1'b1;
+    item[NumRdoCand+1].cost  = satd_i[1];
+    item[NumRdoCand+1].idx   = block_pass_i.cand + 3'd1;
+    item[NumRdoCand+1].mode  = block_mode_i[1];
+    item_valid[NumRdoCand+1] = block_second_i;
 
     // Items are in list order, so a tie keeps the earlier one ahead
     for (int i = 0; i < NumItems; i++) begin
@@ -259,8 +259,8 @@ module dy_pred_short
     cost_mode = '0;
     for (int t = 0; t < NumTiles; t++) begin
       for (int l = 0; l < NumLevels; l++) begin
-        cost      = cost | (acc_q[t][l] & {($bits(cost)){retire_hot_q[t][l]}});
-        cost_mode = cost_mode | (acc_mode_q[t][l] & {($bits(cost_mode)){retire_hot_q[t][l]}});
+        cost      = cost | (acc_q[t][l] & {($bits(cost)) {retire_hot_q[t][l]}});
+        cost_mode = cost_mode | (acc_mode_q[t][l] & {($bits(cost_mode)) {retire_hot_q[t][l]}});
       end
     end
   end
@@ -296,13 +296,13 @@ module dy_pred_short
   end
 
   always_comb begin
-    quad_rmd            = '0;
-    quad_rmd.tile       = block_pass_i.tile;
-    quad_rmd.level      = block_pass_i.level;
-    quad_rmd.x4         = block_pass_i.x4;
-    quad_rmd.y4         = block_pass_i.y4;
-    quad_rmd.epoch      = block_pass_i.epoch;
-    quad_rmd.mpm        = block_mpm_i;
+    quad_rmd       = '0;
+    quad_rmd.tile  = block_pass_i.tile;
+    quad_rmd.level = block_pass_i.level;
+    quad_rmd.x4    = block_pass_i.x4;
+    quad_rmd.y4    = block_pass_i.y4;
+    quad_rmd.epoch = block_pass_i.epoch;
+    quad_rmd.mpm   = block_mpm_i;
     for (int r = 0; r < NumRdoCand; r++) begin
       quad_rmd.short_idx[r]  = best_d[r].idx;
       quad_rmd.short_mode[r] = best_d[r].mode;

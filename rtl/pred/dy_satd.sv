@@ -11,12 +11,12 @@ module dy_satd
     input logic clk_i,
     input logic rst_ni,
 
-    input logic                                      valid_i,
-    input logic                                      quad_i,
-    input logic                                      bottom_i,
-    input dy_satd_t [1:0]                            bias_i,
-    input tag_t                                      tag_i,
-    input logic [PredSamples-1:0][ResidualWidth-1:0] residual_i,
+    input logic                                          valid_i,
+    input logic                                          quad_i,
+    input logic                                          bottom_i,
+    input dy_satd_t [            1:0]                    bias_i,
+    input tag_t                                          tag_i,
+    input logic     [PredSamples-1:0][ResidualWidth-1:0] residual_i,
 
     output logic           valid_o,
     output tag_t           tag_o,
@@ -46,13 +46,13 @@ module dy_satd
   // Pipeline control
   // ===========================================================================
 
-  logic [2:0] valid_q;
-  logic [2:0] quad_q;
-  logic       bottom_q;
+  logic     [2:0]      valid_q;
+  logic     [2:0]      quad_q;
+  logic                bottom_q;
   dy_satd_t [2:0][1:0] bias_q;
-  tag_t [2:0] tag_q;
-  logic       out_valid_q;
-  tag_t       out_tag_q;
+  tag_t     [2:0]      tag_q;
+  logic                out_valid_q;
+  tag_t                out_tag_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -257,7 +257,7 @@ module dy_satd
     satd_q <= satd_d;
   end
 
-  assign valid_o = out_valid_q;
+  assign valid_o    = out_valid_q;
   assign tag_o      = out_tag_q;
   assign tag_next_o = tag_q[2];
   assign satd_o     = satd_q;

@@ -139,11 +139,11 @@ module dy_qt_chroma
 
   // Responses are summed one cycle after they arrive, because the lane pick
   // and the 48-bit add behind the response port do not fit the cycle
-  logic           rsp_hit_q;
-  logic           rsp_cand_q;
-  logic           rsp_cr_q;
-  dy_cost_t       rsp_cost_q;
-  logic           rsp_cbf_q;
+  logic     rsp_hit_q;
+  logic     rsp_cand_q;
+  logic     rsp_cr_q;
+  dy_cost_t rsp_cost_q;
+  logic     rsp_cbf_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -347,8 +347,8 @@ module dy_qt_pu
 
         StWaitRmd: begin
           if (rmd_hit) begin
-            slot_q       <= 1'b0;
-            strip_q      <= '0;
+            slot_q  <= 1'b0;
+            strip_q <= '0;
             if (Level >= 2) begin
               state_q <= StPred;
             end else if (!rdo_gate_i) begin

@@ -130,7 +130,7 @@ module dy_qt_walk
   localparam int unsigned HalfWidth = CostWidth / 2;
 
   function automatic dy_cost_t cost_add(dy_cost_t a, dy_cost_t b);
-    logic [HalfWidth:0]   low;
+    logic [  HalfWidth:0] low;
     logic [HalfWidth-1:0] high;
     logic [HalfWidth-1:0] high_carry;
     low        = {1'b0, a[HalfWidth-1:0]} + {1'b0, b[HalfWidth-1:0]};

@@ -60,12 +60,12 @@ module dy_rdo_fast
   typedef logic [BlkSize-1:0][CoefWidth-1:0] block_t;
 
   typedef struct packed {
-    dy_rdo_job_t                  job;
-    logic                         upper;
-    logic [QuantScaleWidth-1:0]   quant_scale;
-    logic [ScaledWidth-1:0]       offset;
-    logic [LevelScaleWidth-1:0]   level_scale;
-    logic [UpShiftWidth-1:0]      up_shift;
+    dy_rdo_job_t                job;
+    logic                       upper;
+    logic [QuantScaleWidth-1:0] quant_scale;
+    logic [ScaledWidth-1:0]     offset;
+    logic [LevelScaleWidth-1:0] level_scale;
+    logic [UpShiftWidth-1:0]    up_shift;
   } stage_t;
 
   // ===========================================================================
@@ -149,7 +149,7 @@ module dy_rdo_fast
   samples_t                                 orig;
   logic     [BlkSize-1:0][  SampleBits-1:0] pred_wide;
   logic     [BlkSize-1:0][PartialWidth-1:0] pred_partial_q;
-  samples_t                                 pred_q         [2:3];
+  samples_t                                 pred_q         [ 2:3];
   samples_t                                 orig_q         [3:10];
 
   always_comb begin
@@ -278,7 +278,9 @@ module dy_rdo_fast
   function automatic int tree_levels();
     int levels;
     levels = 0;
-    while (rows_after(levels) > 2) begin
+    while (rows_after(
+        levels
+    ) > 2) begin
       levels++;
     end
     return levels;
@@ -295,8 +297,8 @@ module dy_rdo_fast
     for (int idx = 0; idx < BlkSize; idx++) begin
       logic                 negative;
       logic [CoefWidth-1:0] folded;
-      row_t                 rows       [QuantRows];
-      logic [ DropBits:0] low;
+      row_t                 rows     [QuantRows];
+      logic [   DropBits:0] low;
       negative = coef[idx][CoefWidth-1];
       folded   = coef[idx] ^ {CoefWidth{negative}};
       for (int bit_idx = 0; bit_idx < QuantScaleWidth; bit_idx++) begin
@@ -311,7 +313,7 @@ module dy_rdo_fast
         next = rows;
         for (int group = 0; group < int'(QuantRows) / 3; group++) begin
           if (group < rows_after(depth) / 3) begin
-            next[2*group]   = rows[3*group] ^ rows[3*group+1] ^ rows[3*group+2];
+            next[2*group] = rows[3*group] ^ rows[3*group+1] ^ rows[3*group+2];
             next[2*group+1] = ((rows[3*group] & rows[3*group+1]) | (rows[3*group] & rows[3*group+2]) |
                                (rows[3*group+1] & rows[3*group+2])) << 1;
           end
@@ -361,7 +363,7 @@ module dy_rdo_fast
 
   block_t signed_level;
   block_t dequant_q;
-  block_t scan_q    [8:10];
+  block_t scan_q       [8:10];
 
   always_comb begin
     for (int idx = 0; idx < BlkSize; idx++) begin
@@ -375,8 +377,8 @@ module dy_rdo_fast
     for (int idx = 0; idx < BlkSize; idx++) begin
       logic signed [RoundedWidth-1:0] rounded;
       logic signed [RoundedWidth-4:0] value;
-      rounded = $signed(RoundedWidth'(dequant_product_q[idx]) ^ {RoundedWidth{negative_q[7][idx]}}) +
-          $signed(RoundedWidth'(negative_q[7][idx] ? 5 : 4));
+      rounded = $signed(RoundedWidth'(dequant_product_q[idx]) ^ {RoundedWidth{negative_q[7][idx]}})
+          + $signed(RoundedWidth'(negative_q[7][idx] ? 5 : 4));
       value = (RoundedWidth - 3)'(rounded >>> 3);
       if (!value[RoundedWidth-4] && (|value[RoundedWidth-5:15])) begin
         dequant_q[idx] <= CoefWidth'(32767);
@@ -494,7 +496,7 @@ module dy_rdo_fast
   // the clip picks one, so no adder sits ahead of a square.
   always_ff @(posedge clk_i) begin
     for (int idx = 0; idx < BlkSize; idx++) begin
-      logic signed [SampleBits-1:0] error;
+      logic signed [ SampleBits-1:0] error;
       logic        [SquareWidth-1:0] square_low;
       logic        [SquareWidth-1:0] square_high;
       logic        [SquareWidth-1:0] square_diff;
@@ -542,11 +544,11 @@ module dy_rdo_fast
 
   localparam int unsigned CostHighWidth = CostWidth - TreeWidth;
 
-  logic        [TreeWidth-1:0] square_sum;
-  logic        [  TreeWidth:0] cost_low;
+  logic        [    TreeWidth-1:0] square_sum;
+  logic        [      TreeWidth:0] cost_low;
   logic        [CostHighWidth-1:0] lambda_high;
   logic        [CostHighWidth-1:0] lambda_high_next;
-  dy_rdo_rsp_t                 rsp_q;
+  dy_rdo_rsp_t                     rsp_q;
 
   assign lambda_high      = lambda_term[CostWidth-1:TreeWidth];
   assign lambda_high_next = lambda_high + 1'b1;
@@ -561,17 +563,17 @@ module dy_rdo_fast
   end
 
   always_ff @(posedge clk_i) begin
-    rsp_q.tile     <= stage_q[11].job.req.tile;
-    rsp_q.plane    <= stage_q[11].job.req.plane;
-    rsp_q.level    <= stage_q[11].job.req.level;
-    rsp_q.x4       <= stage_q[11].job.req.x4;
-    rsp_q.y4       <= stage_q[11].job.req.y4;
+    rsp_q.tile <= stage_q[11].job.req.tile;
+    rsp_q.plane <= stage_q[11].job.req.plane;
+    rsp_q.level <= stage_q[11].job.req.level;
+    rsp_q.x4 <= stage_q[11].job.req.x4;
+    rsp_q.y4 <= stage_q[11].job.req.y4;
     rsp_q.rdo_cand <= stage_q[11].job.req.rdo_cand;
-    rsp_q.epoch    <= stage_q[11].job.req.epoch;
-    rsp_q.sse      <= SseWidth'(square_sum);
-    rsp_q.bits     <= bits;
-    rsp_q.cost     <= {cost_low[TreeWidth] ? lambda_high_next : lambda_high, cost_low[TreeWidth-1:0]};
-    rsp_q.cbf      <= cbf;
+    rsp_q.epoch <= stage_q[11].job.req.epoch;
+    rsp_q.sse <= SseWidth'(square_sum);
+    rsp_q.bits <= bits;
+    rsp_q.cost <= {cost_low[TreeWidth] ? lambda_high_next : lambda_high, cost_low[TreeWidth-1:0]};
+    rsp_q.cbf <= cbf;
   end
 
   assign rsp_valid_o = valid_q[FastRspDelay];
@@ -582,8 +584,8 @@ module dy_rdo_fast
   // ===========================================================================
 
   always_ff @(posedge clk_i) begin
-    pred_q[2] <= pred;
-    pred_q[3] <= pred_q[2];
+    pred_q[2]  <= pred;
+    pred_q[3]  <= pred_q[2];
     orig_q[3]  <= orig;
     resid_q[4] <= resid;
     for (int stage = 4; stage <= 10; stage++) begin

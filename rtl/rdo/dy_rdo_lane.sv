@@ -259,14 +259,14 @@ module dy_rdo_lane
   // Request queue and buffer ownership
   // ===========================================================================
 
-  logic              job_valid;
-  dy_rdo_job_t       job_head;
-  logic        [1:0] req_count;
-  logic              load_start;
-  logic [MaxLog2n:2] load_size_ready;
-  logic              load_ready;
-  pred_addr_t        load_base;
-  logic              load_base_hit;
+  logic                     job_valid;
+  dy_rdo_job_t              job_head;
+  logic        [       1:0] req_count;
+  logic                     load_start;
+  logic        [MaxLog2n:2] load_size_ready;
+  logic                     load_ready;
+  pred_addr_t               load_base;
+  logic                     load_base_hit;
 
   dy_fifo #(
       .data_t(dy_rdo_job_t),

@@ -25,7 +25,7 @@ module dy_rdo_load
     input logic rst_ni,
 
     input  logic                            start_i,
-    output logic        [     MaxLog2n:2]   ready_o,
+    output logic        [       MaxLog2n:2] ready_o,
     input  dy_rdo_job_t                     job_i,
     input  logic        [  T1SlotWidth-1:0] slot_i,
     input  logic        [PredAddrWidth-1:0] pred_base_i,
@@ -386,7 +386,9 @@ module dy_rdo_load
   a_ready_matches_seq :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                                         (job_i.log2n >= 4'd2 && job_i.log2n <= 4'(MaxLog2n)) |->
-                                        ready_o[job_i.log2n[$clog2(MaxLog2n+1)-1:0]] == seq_ready);
+                                        ready_o[job_i.log2n[$clog2(
+      MaxLog2n+1
+  )-1:0]] == seq_ready);
   a_lane_size :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                                         start_i |-> (job_i.log2n <= 4'(MaxLog2n)));

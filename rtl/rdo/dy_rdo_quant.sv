@@ -71,19 +71,19 @@ module dy_rdo_quant
     int qp_mod;
     int qbits;
     int up_shift;
-    qp_div                = int'(QpDiv6[qp_i]);
-    qp_mod                = int'(QpMod6[qp_i]);
-    qbits                 = 29 - int'(BitDepth) - int'(log2n_i) + qp_div;
-    up_shift              = qp_div + 4 - (int'(BitDepth) + int'(log2n_i) - 5) + int'(DequantGuard);
-    ctrl_in.valid         = valid_i;
-    ctrl_in.quant_scale   = QuantScale[qp_mod];
-    ctrl_in.offset        = ScaledWidth'(QuantRound) << (qbits - 9);
-    ctrl_in.qbits         = 5'(qbits);
-    ctrl_in.level_scale   = LevelScale[qp_mod];
-    ctrl_in.up_shift      = UpShiftWidth'(up_shift);
+    qp_div = int'(QpDiv6[qp_i]);
+    qp_mod = int'(QpMod6[qp_i]);
+    qbits = 29 - int'(BitDepth) - int'(log2n_i) + qp_div;
+    up_shift = qp_div + 4 - (int'(BitDepth) + int'(log2n_i) - 5) + int'(DequantGuard);
+    ctrl_in.valid = valid_i;
+    ctrl_in.quant_scale = QuantScale[qp_mod];
+    ctrl_in.offset = ScaledWidth'(QuantRound) << (qbits - 9);
+    ctrl_in.qbits = 5'(qbits);
+    ctrl_in.level_scale = LevelScale[qp_mod];
+    ctrl_in.up_shift = UpShiftWidth'(up_shift);
     ctrl_in.dequant_round = (up_shift < int'(DequantGuard)) ?
         DequantRoundWidth'((1 << (DequantGuard - 1)) >> up_shift) : '0;
-    ctrl_in.meta          = meta_i;
+    ctrl_in.meta = meta_i;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -142,7 +142,7 @@ module dy_rdo_quant
     end
 
     // Shift by qbits, clip and sign
-    assign quotient  = biased_q >> ctrl_q[2].qbits;
+    assign quotient = biased_q >> ctrl_q[2].qbits;
     assign magnitude = (|quotient[ScaledWidth-1:CoefWidth-1]) ? CoefWidth'(32767) :
         CoefWidth'(quotient);
 
@@ -152,9 +152,13 @@ module dy_rdo_quant
 
     // Dequantization with flat scaling
     always_ff @(posedge clk_i) begin
-      product_q <= ProductWidth'($signed(level_o[idx])) *
-          $signed(ProductWidth'(ctrl_q[QuantLatency-1].level_scale)) +
-          $signed(ProductWidth'(ctrl_q[QuantLatency-1].dequant_round));
+      product_q <= ProductWidth'($signed(
+          level_o[idx]
+      )) * $signed(
+          ProductWidth'(ctrl_q[QuantLatency-1].level_scale)
+      ) + $signed(
+          ProductWidth'(ctrl_q[QuantLatency-1].dequant_round)
+      );
       shifted_q <= ShiftedWidth'(product_q) <<< ctrl_q[QuantLatency].up_shift;
     end
 

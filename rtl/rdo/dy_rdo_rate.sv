@@ -179,7 +179,7 @@ module dy_rdo_rate
   localparam int unsigned SumStages = 6;
 
   logic [SumStages-1:0] valid_pipe_q;
-  logic [SlotWidth-1:0] half_pipe_q [SumStages];
+  logic [SlotWidth-1:0] half_pipe_q  [SumStages];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -289,15 +289,15 @@ module dy_rdo_rate
   // multiply, because the 16-slot select and the multiply do not fit one
   // cycle. The slot's entry holds until the product is formed.
 
-  logic     [              BitsWidth:0] bits_sum;
-  dy_bits_t                             bits_q;
-  dy_lambda_t                           lambda_q;
-  logic                                 cbf_q;
-  logic     [            PartWidth-1:0] part_low_q;
-  logic     [            PartWidth-1:0] part_high_q;
-  logic                                 cbf2_q;
-  dy_bits_t                             bits2_q;
-  logic     [LambdaWidth+BitsWidth-1:0] product;
+  logic       [              BitsWidth:0] bits_sum;
+  dy_bits_t                               bits_q;
+  dy_lambda_t                             lambda_q;
+  logic                                   cbf_q;
+  logic       [            PartWidth-1:0] part_low_q;
+  logic       [            PartWidth-1:0] part_high_q;
+  logic                                   cbf2_q;
+  dy_bits_t                               bits2_q;
+  logic       [LambdaWidth+BitsWidth-1:0] product;
 
   assign bits_sum = {1'b0, tu_bits} + {1'b0, mode_bits_i[half_pipe_q[2]]};
 
