@@ -951,4 +951,20 @@ Proofs of M33, both variants, with the      584         ``EQUIV_RECORD=1 dv/muta
 netlist reads
 Proofs of M30, both lanes and variants,     461         ``EQUIV_RECORD=1 dv/mutants/equiv.sh M30``
 with the netlist reads
+Rows M38 to M42 searched together, three    533         ``make mutants-search`` with ``MUTANT_IDS``
+at a time, one compile thread, product                  of the five rows, ``MUTANT_JOBS=3`` and
+benches built and cached, M42 also trying               ``MUTANT_BUILD_JOBS=1``
+its first search test
+Row M38 alone, its copy's C++ cached        122         ``make mutants MUTANT_IDS=M38``
+Row M39 alone, its copy's C++ cached        137         ``make mutants MUTANT_IDS=M39``
+Row M40 alone, its copy's C++ cached        14          ``make mutants MUTANT_IDS=M40``
+Row M41 alone, its copy's C++ cached        93          ``make mutants MUTANT_IDS=M41``
+Row M42 alone, its copy's C++ cached        96          ``make mutants MUTANT_IDS=M42``
 ==========================================  ==========  ==========================================
+
+The rows M38 to M42 were run on the re-timed RTL, each in a copy of its own.
+Their lone runs came after the search, whose copies had left the mutated
+files in the compiler cache, so those figures hold the verilation and the
+test but no compile. In ``make mutants`` a row that shares its bench with
+another switched row runs in the shared copy instead, where it adds its test
+and its file's share of the shared build, which was not measured.
