@@ -26,7 +26,9 @@ held-set write ports or the quadtree registers. DR-28 and DR-29 come from a
 review of the re-timed paths (microarchitecture section 10) from the
 documents alone, which found no fault in the commit register's ordering, the
 scheduler's early release of an offered open's slots, the per-CTU budget or
-the rate unit's early λ. Test names refer to ``dv/tb/tests.list``
+the rate unit's early λ. DR-30 records the cycles that two later registers
+of the neighbor manager and the predictor add to the 4×4 loop, from the
+throughput runs rather than a review. Test names refer to ``dv/tb/tests.list``
 (``make test``), ``dv/tb/tests_long.list`` (``make test-tb-long``) and the
 unit test lists.
 
@@ -376,7 +378,8 @@ The findings are listed in the following table.
        Either change is a design change that has not been made.
      - The quadtree monitor's ``PERF`` lines give the loop minimum.
        ``perf_4k_two_rows``, ``perf_4k_off`` and ``perf_4k_never`` read 34
-       (8-bit) and 35 (10-bit) on this tree (``make test-tb-long``).
+       (8-bit) and 35 (10-bit) before the changes of DR-30, and 36 and 37
+       after them (``make test-tb-long``).
      - open, listed in the README's known issues
    * - DR-29
      - low
@@ -398,3 +401,18 @@ The findings are listed in the following table.
        ``perf_4k_off`` runs of this tree the medians of the table's steps
        after the first pass equal it (2 cycles from last response to commit
        accepted), and the loop minimums equal the sums.
+   * - DR-30
+     - medium
+     - The neighbor manager now holds an accepted open in a register before
+       its capture, and the predictor registers an accepted pass before its
+       reference read, so that no input port of either unit reaches an
+       output port. Each adds one cycle to every 4×4 loop, whose step sum
+       becomes 36 cycles in the 8-bit variant and 37 in the 10-bit variant,
+       and the margin of DR-28 with no competition is gone.
+     - None. The two registers close the timing of the open handshake and of
+       the reference request. The requirements' throughput is still met.
+     - The loop minimums of ``perf_4k_two_rows``, ``perf_4k_off`` and
+       ``perf_4k_never`` (``make test-tb-long``) are 36 (8-bit) and 37
+       (10-bit), and the cycles per CTU stay below 4,600 with the predictor
+       busy above 85 % in every run.
+     - open, with DR-28, listed in the README's known issues

@@ -1018,9 +1018,10 @@ early removes no pass that could have run. The commit register takes a
 commit only when empty, and a new open of the tile waits behind it, so the
 neighbor manager still sees every commit before the open that follows it
 (``a_walk_commit_direct``, ``a_nbr_open_commit``). The commit register adds
-the fifth step of the table of section 3.2, so the 4×4 loop's steps add up
-to 34 cycles in the 8-bit variant and 35 in the 10-bit variant (design
-review DR-28). The rate unit asserts that
+the fifth step of the table of section 3.2, and the held open and the
+registered reference request add one cycle each, so the 4×4 loop's steps
+add up to 36 cycles in the 8-bit variant and 37 in the 10-bit variant
+(design review DR-28 and DR-30). The rate unit asserts that
 the slot's λ has not changed when the product is formed (``a_lambda_held``).
 
 The column stage's dequantizer has the form of the fast path's (section
