@@ -570,16 +570,16 @@ Unit              Line points          Branch points        Excluded
 ================  ===================  ===================  ========
 common                   6/6 100.00 %       22/22 100.00 %         0
 fetch                121/121 100.00 %     120/120 100.00 %         9
-neighbor             110/110 100.00 %     160/160 100.00 %         5
+neighbor             112/112 100.00 %     164/164 100.00 %         5
 packer                 87/87 100.00 %     112/112 100.00 %         4
-pred                 173/173 100.00 %     207/208  99.52 %        11
+pred                 173/173 100.00 %     209/210  99.52 %        11
 pruner               114/114 100.00 %     148/148 100.00 %         0
-quadtree             275/275 100.00 %     332/335  99.10 %        15
-rdo                  218/222  98.20 %     216/222  97.30 %        81
+quadtree             276/276 100.00 %     340/341  99.71 %        15
+rdo                  244/250  97.60 %     224/230  97.39 %        88
 regs                   93/93 100.00 %       49/49 100.00 %         2
 sched                  42/42 100.00 %       32/32 100.00 %         0
 top                      1/1 100.00 %         0/0 100.00 %         0
-total              1240/1244  99.68 %   1398/1408  99.29 %       127
+total              1269/1275  99.53 %   1420/1428  99.44 %       134
 ================  ===================  ===================  ========
 
 Every one of the 261 covergroup bins is hit over the default list of both
@@ -776,12 +776,11 @@ the run. An entry leaves the list when its test passes.
 
 The following checks are not in place yet:
 
-* Four line and ten branch points of the RTL are reached by no test of the
+* Six line and eight branch points of the RTL are reached by no test of the
   default list: the retire of an RMD shortlist in the cycle in which a 4×4
-  shortlist is done (``dy_pred_short``), the ``else`` arms of two
-  ``open_done_i`` tests (``dy_qt_chroma`` and ``dy_qt_walk``), a commit branch
-  of ``dy_qt_walk``, and four lines and six branches of three constant
-  functions of ``dy_rdo_xform``, which run at elaboration only.
+  shortlist is done (``dy_pred_short``), a commit branch of ``dy_qt_walk``,
+  and the lines and branches of constant functions of ``dy_rdo_fast`` and
+  ``dy_rdo_xform``, which run at elaboration only.
   ``make coverage`` lists them in ``build/coverage/uncovered.txt``.
 * A child in flight when its parent resolves (DR-07), and chroma of one
   region overlapping luma of the next, are not visible at the ports.
