@@ -43,7 +43,7 @@ reset pins and at the port gating of the top. Both are timed in layout.
 ``syn/sta.tcl``. Each run has a limit of 2,400 s and 12 GB of virtual
 memory, and a run that reaches either fails. ``make synth-<run>`` runs one,
 and ``SYNTH_TIMEOUT`` and ``SYNTH_MEMORY`` raise the limits. The part runs
-of section 6.4 used 3,600 s or 5,400 s and 11 GB. Yosys runs with a 1 GB
+of sections 6.1 and 6.5 used 2,400 s to 5,400 s and 11 to 12 GB. Yosys runs with a 1 GB
 stack, so a virtual-memory limit of a few GB stops the slang front end when
 it starts its threads ("Resource temporarily unavailable"), whatever the
 size of the unit.
@@ -56,13 +56,15 @@ in a netlist, and the timing report counts them apart from the cells.
 
 The quadtree controller, the predictor and the neighbor manager do not go
 through one run on this machine either, so they are also synthesized in
-parts, as listed in the following table. The four quadtree tiles differ
-only in their tile number, so one tile run covers all four.
+parts, as listed in the following table. The tile number of a quadtree
+tile sets constants of its logic, so each tile is its own run, and a link
+that uses the netlist of tile 0 for the others is a stand-in (section 3.1).
 
 =============================  ==================  ==================================
 Run                            Module              Contents
 =============================  ==================  ==================================
-``dy_qt_tile``                 ``dy_qt_tile``      one tile, hierarchical
+``dy_qt_tile``                 ``dy_qt_tile``      tile 0, hierarchical
+``dy_qt_tile_1`` to ``_3``     ``dy_qt_tile``      tiles 1 to 3, hierarchical
 ``dy_quadtree_own``            ``dy_quadtree``     arbiters, scheduler, descriptor
                                                    registers, tiles as black boxes
 ``dy_pred_array``              ``dy_pred_array``   the prediction array
@@ -72,6 +74,7 @@ Run                            Module              Contents
                                                    smoothing and candidate lists
 ``dy_neighbor_own``            ``dy_neighbor``     the unit with the reference slots
                                                    (``dy_nbr_slot``) as black boxes
+``dy_nbr_slot_8`` to ``_64``   ``dy_nbr_slot``     one reference slot of each span
 =============================  ==================  ==================================
 
 2.1 RDO datapath parts
@@ -308,42 +311,55 @@ The following table gives the runs of the units and parts on this tree,
 run times its ports against the port delays of section 1, 30 % of the
 period on each side, which is pessimistic where the port faces a register
 of the neighbouring part. The ports on the worst paths are named in the
-last column, with what drives them in the parent.
+last column, with the register that drives them in the parent. The runs of
+the units that this release did not change were made before the RTL was
+formatted with Verible, which changed whitespace only.
 
 ==========================  =========  ==========  ========  ======  ===========  ======================================
 Run                         Cells      Area (µm²)  Flops     Macros  WNS (ps)     Worst path
 ==========================  =========  ==========  ========  ======  ===========  ======================================
 ``dy_regs``                 18,893     2,521       3,200     0       +505.6
-``dy_fetch``                64,889     45,933      9,441     76      +171.5
+``dy_fetch``                64,889     45,933      9,441     76      +171.5       ``geom_i``, from a register of
+                                                                                  ``dy_regs``, +475.7 in the link
+                                                                                  (section 6.4)
 ``dy_pruner``               119,754    19,561      14,570    9       +532.7
-``dy_neighbor``             395,126    55,684      54,238    16      +15.0        earlier run of the same RTL
-``dy_nbr_refs``             216,210    28,823      31,614    0       +160.6       ``ref_req_i``, from the scheduler's
-                                                                                  ``pass_o`` register
-``dy_neighbor_own``         273,453    36,069      27,070    0       −36.2        ``open_i`` to ``prune_valid_o``,
-                                                                                  port to port, register to register
-                                                                                  +483.3
+``dy_neighbor_own``         272,898    36,059      27,084    16      +305.6       ``geom_i``, from a register of
+                                                                                  ``dy_regs``, run under a 5,400 s
+                                                                                  limit (3,350 s)
+``dy_nbr_slot_8``           1,669      179         170       0       +1,043.5     slot of the 8×8 level
+``dy_nbr_slot_16``          2,024      264         330       0       +1,038.3
+``dy_nbr_slot_32``          2,736      417         650       0       +1,025.0     also the chroma slots
+``dy_nbr_slot_64``          4,157      720         1,290     0       +1,019.0
 ``dy_pred_array``           127,151    14,922      5,720     0       +12.6        beat ports, from the ``x_beat_q``,
                                                                                   ``p_beat_q`` and ``s_beat_q``
                                                                                   registers, register to register
                                                                                   +433.6
-``dy_pred_own``             141,362    19,602      21,431    0       +4.2         ``ref_rsp_i``, from the neighbor
+``dy_pred_own``             140,304    19,505      21,465    0       +6.2         ``ref_rsp_i``, from the neighbor
                                                                                   manager's ``ref_q`` register,
-                                                                                  register to register +378.2
-``dy_qt_tile``              168,143    32,466      25,111    42      −44.5        ``thresh_i``, from the descriptor
-                                                                                  registers of ``dy_quadtree``,
-                                                                                  register to register +54.8
-                                                                                  (candidate pick of one PU engine
-                                                                                  to that of another)
+                                                                                  register to register +338.0
+``dy_qt_tile``              169,119    32,624      25,303    42      +96.5        ``weights_i``, from ``weights_q`` of
+                                                                                  ``dy_quadtree``, register to
+                                                                                  register +410.4
 ``dy_quadtree_own``         22,197     2,455       1,746     0       +263.0       descriptor port to ``lead_rows_q``
 ``dy_sched``                2,199      258         125       0       +134.1       ``open_tile_i`` to ``lock_q``, laid out
                                                                                   (section 6.2)
 ``dy_packer``               23,689     3,779       3,956     7       +507.9
 ==========================  =========  ==========  ========  ======  ===========  ======================================
 
-The neighbor manager's RTL is unchanged since its whole-unit run, which is
-kept. Its part runs were timed with ``syn/sta.tcl`` on the netlists of the
-runs, because those runs predate the black-box handling of section 2. The
-RDO datapath's runs are given in section 6.5.
+The neighbor manager's reference logic (``dy_nbr_refs``) is timed inside
+``dy_neighbor_own``, where only the slots are black boxes. Its own run and
+the whole hierarchical runs of ``dy_neighbor`` and ``dy_pred`` did not
+finish on this tree: ``dy_nbr_refs`` stopped at the 2,400 s limit in ABC,
+and the whole neighbor manager was stopped after 28 minutes with five
+modules mapped. The quadtree tile run is tile 0 (``make synth-dy_qt_tile``).
+Tiles 1 to 3 (``make synth-dy_qt_tile_1`` to ``_3``) differ only in the
+tile number's constants and were not run on this tree. The tile's other
+input ports below +174 ps are ``thresh_i`` (+106.5 ps, from ``thresh_q``
+of ``dy_quadtree``) and ``rdo_data_i`` (+157.4 ps, from the result register
+``data_o`` of ``dy_rdo``). Two port-to-port paths remain through the tile
+into the scheduler, ``cand_num_i`` to ``pass_o`` (+210.3 ps) and
+``pass_grant_i`` to ``pass_o`` (+339.0 ps). The RDO datapath's runs are
+given in section 6.5.
 
 6.2 Layout
 ----------
@@ -356,14 +372,11 @@ Unit               Cells      Layout (``make pnr-<unit>``)
 =================  =========  =================================================
 ``dy_sched``       2,199      routed with no violation, slack met at both
                               corners (see below)
-``dy_regs``        18,893     did not finish: placement, clock tree and global
-                              route finished, and detailed route ran for 122
-                              minutes at up to 9.0 GB on four threads. It was
-                              stopped for lack of time at 80 % of its
-                              second iteration, with 553 violations left of
-                              3,902 after the first.
-``dy_packer``      23,689     not run: one layout at a time, and the
-                              ``dy_regs`` layout took the time available
+``dy_regs``        18,893     routed with no violation, slack met at both
+                              corners (see below)
+``dy_packer``      23,689     started after ``dy_regs`` on two threads,
+                              in global route when these figures were
+                              taken, no figure
 ``dy_fetch``       64,889     not run, above the 60,000-cell guide
 ``dy_pruner``      119,754    too large for this machine
 ``dy_pred``,       about      too large for this machine
@@ -382,6 +395,20 @@ Corner   Setup WNS (ps)   Setup TNS     Hold WNS (ps)   Hold TNS      Power (W)
 =======  ===============  ============  ==============  ============  ===========
 WC       +65.4            0.0           +19.1           0.0           5.95e-04
 BC       +687.5           0.0           +44.7           0.0           9.40e-04
+=======  ===============  ============  ==============  ============  ===========
+
+The following table gives the summary of ``make pnr-dy_regs PNR_CORES=6``,
+which took 9,858 s at a peak of 9.6 GB, most of it in detailed route on a
+machine shared with seven other jobs. The core is 8,358.0 µm² at 30 %
+placement utilization, the cells take 3,012 µm² (36 % after the flow's
+repair), and the router's violations fell from 6,424 after its first
+iteration to 760, 470, 12 and none. The unit has 3,201 ports.
+
+=======  ===============  ============  ==============  ============  ===========
+Corner   Setup WNS (ps)   Setup TNS     Hold WNS (ps)   Hold TNS      Power (W)
+=======  ===============  ============  ==============  ============  ===========
+WC       +238.0           0.0           +47.6           0.0           3.33e-03
+BC       +746.1           0.0           +24.1           0.0           5.31e-03
 =======  ===============  ============  ==============  ============  ===========
 
 6.3 Netlist checks
@@ -554,46 +581,59 @@ took 1,030 ps. With the slew held, no endpoint at the top's ports is below
 ----------------------
 
 The following table gives the part runs of section 2.1 that finished on this
-tree.
+tree. The quantizer and the rate unit are timed inside the column stage run,
+and the path groups of that run are given below the table.
 
 ==========================  =========  ==========  ========  ======  ===========  ======================================
 Run                         Cells      Area (µm²)  Flops     Macros  WNS (ps)     Worst path
 ==========================  =========  ==========  ========  ======  ===========  ======================================
-``dy_rdo_fast``             180,260    22,605      9,021     0       +3.3         stage register to dequantization
-                                                                                  register, hierarchical run
+``dy_rdo_fast``             177,336    22,265      8,012     0       +177.2       ``orig_q`` to the ``data_o`` port,
+                                                                                  register to register +248.0,
+                                                                                  hierarchical run
 ``dy_rdo_own``              1,158      413         1,127     0       +1,065.5
-``dy_rdo_lane_small_own``   21,567     7,977       3,746     24      +531.8
-``dy_rdo_lane_large_own``   10,423     17,413      1,019     59      +551.2
-``dy_rdo_load_small``       44,369     6,895       8,347     0       −15.3        ``job_i`` to ``ready_o``, port to port
-``dy_rdo_col_small``        148,519    21,588      21,916    0       −132.4       quantizer control register to
-                                                                                  product register
-``dy_rdo_rate_small``       12,758     1,528       603       0       −98.5        ``weights_i`` and ``mode_bits_i``
-``dy_rdo_rate_large``       11,631     1,443       561       0       −83.1        ``lambda_i``, before the re-timing
+``dy_rdo_load_small``       44,774     6,931       8,347     0       +614.6       ``orig_rsp_i`` to the row transform,
+                                                                                  register to register +901.6
+``dy_rdo_col_small``        179,137    24,896      22,005    0       +263.6       quantizer level to product register,
+                                                                                  hierarchical run
+``dy_rdo_out_small``        67,907     10,417      12,261    0       −112.4       ``rsp_entry`` register to the
+                                                                                  ``rsp_o`` port (section 6.6)
+``dy_rdo_xform_fwd8``       42,405     6,634       7,640     0       +841.0
+``dy_rdo_xform_inv8``       42,894     6,695       7,730     0       +788.8
 ==========================  =========  ==========  ========  ======  ===========  ======================================
 
-The column stage and the 3-slot rate run were made before the rate unit
-took the slot's λ a stage ahead of its multiply, which moved the 16-slot
-rate run from −666.7 ps (``lambda_i`` through the select and multiply) to
-the figure above. The flat run of the fast path stopped at its 5,400 s limit
-in ABC, so it is synthesized hierarchically (2,209 s). The small lane's
-output stage, the large lane's load, column and output stages, the
-quantizer and the transforms alone, and the lanes and the datapath whole
-were stopped unfinished for the time available. The own-logic runs were
-timed after their synthesis with the black-box handling of section 2.
+In the column stage run the worst path of each group is +263.6 ps in the
+quantizer, +345.0 ps in the rate unit (pair sums to the term sum), +837.8
+ps in the inverse column transform, +868.8 ps in the forward column
+transform and +389.3 ps at the ports. The flat column stage run stopped at
+the 2,400 s limit in ABC, so both column stage runs are hierarchical. The
+load stage has no path from ``job_i`` to ``ready_o`` any more (an OpenSTA
+search from every input to every output of its netlist finds none), but the
+column stage still has one through the shared sequencer, ``job_i`` to
+``ready_o`` at +389.3 ps.
+
+The following runs did not finish on this tree: ``dy_rdo_col_large``
+(hierarchical, stopped at the 2,400 s limit in ABC with 84 modules
+mapped), ``dy_rdo_xform_fwd32`` (flat, stopped at 2,400 s in ABC at
+1.8 GB), and ``dy_rdo_load_large``, ``dy_rdo_out_large``,
+``dy_rdo_xform_inv32``, the two lanes whole and ``dy_rdo`` whole, which
+were not started for the time available. The lanes' own-logic runs of the
+previous tree (+531.8 and +551.2 ps) are not repeated here, because the
+load stage's ready ports changed. The 4×4 fast path and the column stage
+ran on a machine loaded to an average of 20 to 28 jobs, which is why their
+times exceed those of the previous release.
 
 6.6 Open items
 --------------
 
-The fetch's netlist in ``make test-netlist`` (``NETLIST_UNITS=dy_fetch``)
-fails ``smoke 1`` on the predictor's assertion ``a_md_answer``. Run beside
-the fetch's RTL on the same inputs, the netlist's ``prune_wr_addr_o`` leads
-by one word within each group of four from cycle 632 (RTL 0, 1, 2, 3,
-netlist 1, 2, 3, 0), while every other output matches. The cause is not
-known. The register that drives the address is reset and fed by a counter
-in the RTL, and the same netlist passes the Icarus reset check. Verilator's
-evaluation of the cell models' sequential primitives is suspected, because
-they are table primitives that Verilator does not model as non-blocking
-flops, but this has not been shown.
+The whole design is not linked, because the RDO datapath has no complete set
+of part netlists on this tree (section 6.5). The output stage of the small
+lane has −112.4 ps from its ``rsp_entry`` register to the ``rsp_o`` port
+against the port delay of its part run. Outside the stage the path runs
+through the lane's response select into the result register of
+``dy_rdo``, so it is expected to meet the margin in the link, but that has
+not been measured. Registering the final cost in the stage would remove the
+question. The paths from the quadtree's commit and open requests into the
+neighbor manager are given in section 6.4.
 
 7 Area
 ======

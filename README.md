@@ -91,7 +91,7 @@ Both variants are built from the one configuration struct of `dy_pkg`.
 | `doc/microarchitecture.rst` | units and inter-unit channels |
 | `doc/design_review.rst` | review findings, fixes and the tests that cover them |
 | `doc/test_plan.rst` | what is tested where, the DCT bound, the proofs, CI, what is not covered |
-| `doc/implementation.rst` | constraints, synthesis runs, whole-design timing, layout and the netlist reset check |
+| `doc/implementation.rst` | constraints, synthesis runs, whole-design timing, layout and the netlist checks |
 | `sw/dy_imd_regs.h` | C register header |
 
 ## Build and test
@@ -106,49 +106,51 @@ the wall time and CPU seconds of each stage and of the whole run.
 
 | Target | What it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang `-Wextra -Werror` on both variants |
+| `make lint` | Verilator `-Wall` and slang `-Wextra -Werror` on both variants, and every RTL file unchanged by Verible's formatter |
 | `make elab` | Yosys (`read_slang`) elaboration of both variants: no latch, combinational loop, undriven or multiply driven net |
 | `make test` | register header check, model self-check, model streams decoded by ffmpeg, DCT bound, predictor, RDO and pruner unit tests, top-level tests and testbench self-tests, both variants, on testbenches built once with line coverage and random initial state (`--x-assign unique --x-initial unique`), the reset tests from three initial states |
 | `make coverage` | line and branch coverage of `rtl/` over the default top-level list and the unit tests of both variants, per unit, with the exclusions of `dv/tb/coverage_exclusions.list`, and the covergroup bins |
 | `make formal` | SymbiYosys proofs that the scheduler starts a pass only from a captured reference slot, and that no luma pass starts before every neighbor block its reference set reads is committed, each with a cover run |
-| `make mutants` | the 33 deliberate one-line test bugs, applied to copies of the tree and run against each row's short test list, or its equivalence proof where the row is proved |
+| `make mutants` | the 38 deliberate one-line test bugs, applied to copies of the tree and run against each row's short test list, or its equivalence proof where the row is proved |
 | `make mutants-equiv` | the eqy proofs of the surviving rows |
 | `make test-tb-long` | longer top-level tests, `chain_random` on eight seeds, the default list from two more initial states and the throughput runs (outside CI) |
 | `make test-rdcost` | summed RD cost against the model's exhaustive search (outside CI) |
 | `make size-<module>` | generic Yosys synthesis of one module, cells and flops (outside CI) |
 | `make synth`, `make synth-<run>` | OpenROAD-flow synthesis to ASAP7 and OpenSTA at 575 MHz, one run per unit or part under a time and memory limit, with a summary (outside CI) |
-| `make sta-top` | whole-design timing of `dy_imd_10b` in OpenSTA from the unit netlists of `make synth` (outside CI) |
+| `make sta-top` | whole-design timing of `dy_imd_10b` in OpenSTA from the unit netlists of `make synth`, the quadtree, predictor, neighbor manager and RDO datapath joined from their part runs, with the paths between units below the margin listed (outside CI) |
+| `make synth-check` | every synthesis run's module, top parameters and black boxes declared in the RTL |
 | `make pnr`, `make pnr-<unit>` | stock-flow layout of a unit through detailed route, with slow- and fast-corner timing, DRC, area and power read from the flow's reports (outside CI) |
 | `make reset-check-<unit>` | the synthesized netlist from X in Icarus, every listed control output known after reset (outside CI) |
-| `make test-netlist` | top-level `smoke 1` (10-bit) with the units of `NETLIST_UNITS` as synthesized netlists with the ASAP7 cell and macro models (outside CI) |
+| `make test-netlist` | top-level `smoke 1` (10-bit) with the units of `NETLIST_UNITS` as synthesized netlists with the ASAP7 cell and macro models, or beside their RTL with `NETLIST_BESIDE` (outside CI) |
+| `make test-cell-models` | the Verilator models of the ASAP7 sequential cells against the platform's models in Icarus (outside CI) |
 
 ## Measured results
 
-The figures below were measured on this tree unless a row says otherwise.
-Each names the make target that produced it. The throughput runs use four
-tiles, 150-cycle AXI latency and 25 % random TREADY low on both streams.
-`perf_4k_two_rows` is the requirements' own measurement, two CTU rows of a
-3840-wide picture averaged over the whole job. `perf_4k_off` and
-`perf_4k_never` use 3840×256, and their steady-state window covers the CTU
-rows between the first row leaving both streams and the last row starting.
+The figures below were measured on this tree. Each names the make target
+that produced it. The throughput runs use four tiles, 150-cycle AXI latency
+and 25 % random TREADY low on both streams. `perf_4k_two_rows` is the
+requirements' own measurement, two CTU rows of a 3840-wide picture averaged
+over the whole job. `perf_4k_off` and `perf_4k_never` use 3840×256, and
+their steady-state window covers the CTU rows between the first row leaving
+both streams and the last row starting.
 
 | Result | Target | 8-bit | 10-bit | Measured by |
 |---|---|---|---|---|
 | Default top-level tests bit-exact against the model (both streams, every beat) | all | 53 of 54 runs (44 test and seed pairs, five of them from three initial states), `chain_nxn` seed 78 listed | 53 of 54, `chain_nxn` seed 84 listed | `make test` |
-| Cycles per CTU, 3840×128, whole job / steady state | at most 4,600 | 3,450 / 3,448 | 3,715 / 3,734 | `make test-tb-long` (`perf_4k_two_rows`) |
-| Predictor busy in steady state, same run | at least 85 % | 92.3 % | 91.6 % | `make test-tb-long` (`perf_4k_two_rows`) |
-| 4×4 loop in the same run, minimum / median / maximum cycles | 40 | 34 / 60 / 85 | 35 / 64 / 92 | `make test-tb-long` (`perf_4k_two_rows`) |
-| Cycles per CTU, 3840×256, thresholds off, whole job / steady state † | at most 4,600 | 3,411 / 3,401 | 3,705 / 3,706 | `make test-tb-long` (`perf_4k_off`) |
-| Same, thresholds on that never fire † | at most 4,600 | 3,478 / 3,499 | 3,845 / 3,831 | `make test-tb-long` (`perf_4k_never`) |
-| Predictor busy in steady state, thresholds off / never firing † | at least 85 % | 92.6 % / 92.3 % | 91.9 % / 89.8 % | `make test-tb-long` |
-| 4×4 loop, minimum / median / maximum cycles, thresholds off † | 40 | 33 / 60 / 84 | 34 / 63 / 146 | `make test-tb-long` (`PERF` lines) |
-| Same, thresholds never firing † | 40 | 33 / 47 / 85 | 34 / 51 / 253 | `make test-tb-long` |
-| Node resolution to the next 8×8 sibling, median / maximum cycles, thresholds off † | 16 | 6 / 88 | 6 / 96 | `make test-tb-long` |
-| Node resolution to the next 16×16 sibling, median / maximum cycles, thresholds off † | 16 | 9 / 323 | 9 / 534 | `make test-tb-long` |
-| Unsplit J known after the last child's commit (DR-11), thresholds off / never firing † | never | 216 of 13,112 / 2,094 of 9,264 nodes | 436 of 12,935 / 2,392 of 9,686 nodes | `make test-tb-long` |
-| Longest predictor pass † | 8 cycles | 10 | 10 | `make test-tb-long` |
-| Shortlist to first RDO request, 4×4, median / maximum cycles, thresholds off † | | 1 / 7 | 1 / 113 | `make test-tb-long` |
-| RDO lane load, small / large lane, thresholds off † | | 13 % / 20 % | 23 % / 32 % | `make test-tb-long` |
+| Cycles per CTU, 3840×128, whole job / steady state | at most 4,600 | 3,467 / 3,439 | 3,756 / 3,719 | `make test-tb-long` (`perf_4k_two_rows`) |
+| Predictor busy in steady state, same run | at least 85 % | 91.6 % | 91.1 % | `make test-tb-long` (`perf_4k_two_rows`) |
+| 4×4 loop in the same run, minimum / median / maximum cycles | 40 | 36 / 63 / 134 | 37 / 66 / 96 | `make test-tb-long` (`perf_4k_two_rows`) |
+| Cycles per CTU, 3840×256, thresholds off, whole job / steady state | at most 4,600 | 3,433 / 3,423 | 3,723 / 3,691 | `make test-tb-long` (`perf_4k_off`) |
+| Same, thresholds on that never fire | at most 4,600 | 3,501 / 3,491 | 3,855 / 3,847 | `make test-tb-long` (`perf_4k_never`) |
+| Predictor busy in steady state, thresholds off / never firing | at least 85 % | 91.9 % / 91.3 % | 91.0 % / 89.0 % | `make test-tb-long` |
+| 4×4 loop, minimum / median / maximum cycles, thresholds off | 40 | 36 / 64 / 91 | 37 / 66 / 99 | `make test-tb-long` (`PERF` lines) |
+| Same, thresholds never firing | 40 | 36 / 49 / 91 | 37 / 53 / 98 | `make test-tb-long` |
+| Node resolution to the next 8×8 sibling, median / maximum cycles, thresholds off | 16 | 8 / 92 | 8 / 103 | `make test-tb-long` |
+| Node resolution to the next 16×16 sibling, median / maximum cycles, thresholds off | 16 | 11 / 340 | 12 / 518 | `make test-tb-long` |
+| Unsplit J known after the last child's commit (DR-11), thresholds off / never firing | never | 171 of 13,069 / 1,923 of 9,154 nodes | 393 of 12,889 / 2,193 of 9,607 nodes | `make test-tb-long` |
+| Longest predictor pass | 8 cycles | 10 | 10 | `make test-tb-long` |
+| Shortlist to first RDO request, 4×4, median / maximum cycles, thresholds off | | 1 / 7 | 1 / 19 | `make test-tb-long` |
+| RDO lane load, small / large lane, thresholds off | | 13 % / 20 % | 23 % / 32 % | `make test-tb-long` |
 | Lone 4×4 TU through the RDO datapath, request to data beat / response | 40 cycles for the whole 4×4 loop | 12 / 14 | 12 / 14 | RDO unit test `dr10` (`make test`) |
 | 4×4 request taken while the large lane's port is held | in its cycle | 0 cycles of wait | same | RDO unit test `dr20` (`make test`) |
 | RDO lanes at full rate together, beats on consecutive cycles | 16 samples per cycle per lane | 128 of 128 and 256 of 256 | same | RDO unit test `full_rate` (`make test`) |
@@ -156,47 +158,43 @@ rows between the first row leaving both streams and the last row starting.
 | Model streams decoded by ffmpeg's HEVC decoder equal to the model's reconstruction | all | 45 of 45 pictures, both variants | | `make model-hevc` |
 | Covergroup bins of the luma mode at each PU size, both variants merged | every bin | 140 of 140 over the default list (261 of 261 bins in all) | | `make coverage` |
 | Scheduler and commit proofs | pass | unbounded: abc pdr for the scheduler, k-induction for the commit proof | same design | `make formal` |
-| Mutants | all killed or proved, at most two waived | 27 killed, M10, M27, M30 and M33 proved equivalent with eqy, M19 and M37 waived | | `make mutants` in `.ci/run` |
-| Whole `.ci/run`, wall time and CPU seconds, 8 cores | under 30 minutes and 8,000 CPU seconds | 2,001 s and 10,278 CPU seconds on a loaded machine: setup 27 s, lint, elab and formal 833 s (755 CPU seconds) beside test and coverage 1,432 s (6,314), mutants 542 s (3,183) | | `.ci/run` |
-| Line and branch coverage of `rtl/`, both variants merged | 90 % | 99.68 % of lines, 99.29 % of branches, 127 points excluded | | `make coverage` |
+| Mutants | all killed or proved, at most two waived | 32 killed, M10, M27, M30 and M33 proved equivalent with eqy, M19 and M37 waived | | `make mutants` in `.ci/run` |
+| Whole `.ci/run`, wall time and CPU seconds, 8 cores | under 30 minutes and 8,000 CPU seconds | 1,693 s and 8,404 CPU seconds on a loaded machine: setup 27 s, lint, elab and formal 715 s (720 CPU seconds) beside test and coverage 1,178 s (5,194), mutants 489 s (2,465) | | `.ci/run` |
+| Line and branch coverage of `rtl/`, both variants merged | 90 % | 99.53 % of lines, 99.44 % of branches, 134 points excluded | | `make coverage` |
 
 The RD-cost row comes from the `rdcost` test, which runs 16 pictures
 through the design at the four QPs and compares the summed cost with the
-model's exhaustive search. Its streams matched the model on every beat.
-It ran on the tree before this release's re-timing of the quadtree,
-predictor and RDO stages, whose changes keep every top-level test bit-exact,
-so the costs are unchanged. The rows marked † come from `make test-tb-long`
-on the previous release and were not re-run on this tree.
+model's exhaustive search. On this tree its streams matched the model on
+every beat in both variants, and the figures equal those of the run before
+this release's re-timing.
 
 The following table gives the synthesis of each unit, or of its parts where
 the whole run does not finish here, 10-bit variant, slow corner, data pins
 only, before placement. A part run times its ports against the port delays
 of the constraint file (30 % of the period on each side), and the last
-column names the port where that sets the worst path. The implementation
-document (section 6.1) gives what drives each such port.
+column names the port where that sets the worst path and the register that
+drives it in the parent. The implementation document (sections 6.1 and 6.5)
+gives every run with its path groups.
 
 | Unit or part | Cells | Area (µm²) | Flops | Macros | Worst setup slack at 575 MHz | Measured by |
 |---|---|---|---|---|---|---|
 | `dy_regs` | 18,893 | 2,521 | 3,200 | 0 | +505.6 ps | `make synth-dy_regs` |
-| `dy_fetch` | 64,889 | 45,933 | 9,441 | 76 | +171.5 ps | `make synth-dy_fetch` |
+| `dy_fetch` | 64,889 | 45,933 | 9,441 | 76 | +171.5 ps at `geom_i`, from a `dy_regs` register | `make synth-dy_fetch` |
 | `dy_pruner` | 119,754 | 19,561 | 14,570 | 9 | +532.7 ps | `make synth-dy_pruner` |
-| `dy_neighbor` (RTL unchanged since this run) | 395,126 | 55,684 | 54,238 | 16 | +15.0 ps | `make synth-dy_neighbor` |
-| `dy_nbr_refs` | 216,210 | 28,823 | 31,614 | 0 | +160.6 ps at `ref_req_i`, +563.6 ps register to register | `make synth-dy_nbr_refs` |
-| `dy_neighbor` own logic, slots as black boxes | 273,453 | 36,069 | 27,070 | 0 | −36.2 ps `open_i` to `prune_valid_o`, port to port, +483.3 ps register to register | `make synth-dy_neighbor_own` |
-| `dy_pred_array` | 127,151 | 14,922 | 5,720 | 0 | +12.6 ps at the beat ports, +433.6 ps register to register | `make synth-dy_pred_array` |
-| `dy_pred` own logic, array as a black box | 141,362 | 19,602 | 21,431 | 0 | +4.2 ps at `ref_rsp_i`, +378.2 ps register to register | `make synth-dy_pred_own` |
-| `dy_qt_tile`, one of four | 168,143 | 32,466 | 25,111 | 42 | −44.5 ps at `thresh_i`, +54.8 ps register to register | `make synth-dy_qt_tile` |
+| `dy_neighbor` own logic, slots as black boxes | 272,898 | 36,059 | 27,084 | 16 | +305.6 ps at `geom_i`, from a `dy_regs` register | `make synth-dy_neighbor_own SYNTH_TIMEOUT=5400` |
+| `dy_nbr_slot`, spans 8 to 64 | 1,669 to 4,157 | 179 to 720 | 170 to 1,290 | 0 | +1,019.0 ps at the least | `make synth-dy_nbr_slot_<span>` |
+| `dy_pred_array` | 127,151 | 14,922 | 5,720 | 0 | +12.6 ps at the beat ports, from `x_beat_q`, `p_beat_q`, `s_beat_q`; +433.6 ps register to register | `make synth-dy_pred_array` |
+| `dy_pred` own logic, array as a black box | 140,304 | 19,505 | 21,465 | 0 | +6.2 ps at `ref_rsp_i`, from the neighbor manager's `ref_q`; +338.0 ps register to register | `make synth-dy_pred_own` |
+| `dy_qt_tile`, tile 0 | 169,119 | 32,624 | 25,303 | 42 | +96.5 ps at `weights_i`, from `weights_q`; +410.4 ps register to register | `make synth-dy_qt_tile` |
 | `dy_quadtree` own logic, tiles as black boxes | 22,197 | 2,455 | 1,746 | 0 | +263.0 ps | `make synth-dy_quadtree_own` |
-| `dy_sched` | 2,199 | 258 | 125 | 0 | +134.1 ps | `make synth-dy_sched` |
+| `dy_sched` | 2,199 | 258 | 125 | 0 | +134.1 ps (laid out, below) | `make synth-dy_sched` |
 | `dy_packer` | 23,689 | 3,779 | 3,956 | 7 | +507.9 ps | `make synth-dy_packer` |
-| `dy_rdo_fast`, the 4×4 fast path | 180,260 | 22,605 | 9,021 | 0 | +3.3 ps, stage register to dequantization register | `make synth-dy_rdo_fast` |
+| `dy_rdo_fast`, the 4×4 fast path | 177,336 | 22,265 | 8,012 | 0 | +177.2 ps at the `data_o` port; +248.0 ps register to register | `make synth-dy_rdo_fast` |
 | `dy_rdo` own logic, lanes as black boxes | 1,158 | 413 | 1,127 | 0 | +1,065.5 ps | `make synth-dy_rdo_own` |
-| `dy_rdo_lane` own logic, small lane | 21,567 | 7,977 | 3,746 | 24 | +531.8 ps | `make synth-dy_rdo_lane_small_own` |
-| `dy_rdo_lane` own logic, large lane | 10,423 | 17,413 | 1,019 | 59 | +551.2 ps | `make synth-dy_rdo_lane_large_own` |
-| `dy_rdo_load`, small lane | 44,369 | 6,895 | 8,347 | 0 | −15.3 ps `job_i` to `ready_o`, port to port | `make synth-dy_rdo_load_small` |
-| `dy_rdo_col`, small lane (rate units before their re-timing) | 148,519 | 21,588 | 21,916 | 0 | −132.4 ps, quantizer control register to product register | `make synth-dy_rdo_col_small` |
-| `dy_rdo_rate`, 16 slots | 12,758 | 1,528 | 603 | 0 | −98.5 ps at `weights_i`, −89.7 ps at `mode_bits_i` | `make synth-dy_rdo_rate_small` |
-| `dy_rdo_rate`, 3 slots (before its re-timing) | 11,631 | 1,443 | 561 | 0 | −83.1 ps at `lambda_i` | `make synth-dy_rdo_rate_large` |
+| `dy_rdo_load`, small lane | 44,774 | 6,931 | 8,347 | 0 | +614.6 ps | `make synth-dy_rdo_load_small` |
+| `dy_rdo_col`, small lane, with quantizer and rate unit | 179,137 | 24,896 | 22,005 | 0 | +263.6 ps, quantizer | `make synth-dy_rdo_col_small` |
+| `dy_rdo_out`, small lane | 67,907 | 10,417 | 12,261 | 0 | −112.4 ps from the `rsp_entry` register to the `rsp_o` port | `make synth-dy_rdo_out_small` |
+| `dy_rdo_xform`, 8-point forward / inverse | 42,405 / 42,894 | 6,634 / 6,695 | 7,640 / 7,730 | 0 | +841.0 / +788.8 ps | `make synth-dy_rdo_xform_fwd8`, `_inv8` |
 
 The following table gives the layouts that have run, from `make pnr-<unit>`,
 at the slow (WC) and fast (BC) corners after detailed route.
@@ -204,21 +202,27 @@ at the slow (WC) and fast (BC) corners after detailed route.
 | Unit | Core area (µm²) | Utilization | Setup WNS, WC / BC | Hold WNS, WC / BC | Router violations | Power, WC | Measured by |
 |---|---|---|---|---|---|---|---|
 | `dy_sched` | 635.9 | 51 % | +65.4 / +687.5 ps | +19.1 / +44.7 ps | 0 | 0.60 mW | `make pnr-dy_sched` |
+| `dy_regs` | 8,358.0 | 36 % | +238.0 / +746.1 ps | +47.6 / +24.1 ps | 0 | 3.33 mW | `make pnr-dy_regs PNR_CORES=6` |
 
-The `dy_regs` layout (`make pnr-dy_regs`, four threads) finished
-placement, clock tree and global route, then ran detailed route for 122
-minutes at up to 9.0 GB and was stopped for lack of time at 80 % of
-its second iteration, with 553 violations left of 3,902 after the first.
+The `dy_regs` layout took 9,858 s at a peak of 9.6 GB on six threads, most of it in detailed route, whose violations fell from 6,424 after the first iteration to none after the fifth. The unit has 3,201 ports. The `dy_packer` layout (`make pnr-dy_packer`, two threads) was started after it and had finished placement and clock tree, and was in global route, when these figures were taken, so it has no figure. `dy_fetch` was not laid out, because one layout runs at a time. Section 6.2 of the implementation document gives each layout's state.
 
-The netlist reset check passes on the synthesized netlists of `dy_sched`
+`make test-netlist` runs `smoke 1` on the 10-bit top with `dy_sched`,
+`dy_regs`, `dy_packer` and `dy_fetch` as synthesized netlists with the ASAP7
+cell models, bit-exact against the model (5,499 beats, none differing,
+35,440 cycles), and passes with `dy_pruner` as a netlist in a run of its
+own. The other units stay RTL, because they have no whole netlist. Verilator
+updates the platform's sequential cell models with blocking assignments, so
+one flop could take another's new value at the same edge. The Verilator
+builds therefore use models of the sequential cells written as ordinary
+flops (`syn/models/cells`), which `make test-cell-models` checks against the
+platform's models in Icarus. The netlist reset check passes on `dy_sched`
 (21 control bits known on the 32 cycles after reset), `dy_regs` (3,100),
-`dy_packer` (34), `dy_fetch` (20) and `dy_pruner` (5), each with
-`make reset-check-<unit> PNR_DIR=build/synth`. `make test-netlist` runs
-`smoke 1` on the 10-bit top with `dy_sched`, `dy_regs` and `dy_packer` as
-synthesized netlists with the ASAP7 cell models, bit-exact against the
-model (5,499 beats, none differing). Every other unit stayed RTL in that
-run: the fetch's netlist fails (known issues), the pruner's was not tried,
-and the four largest units have no whole netlist.
+`dy_packer` (34), `dy_fetch` (20) and `dy_pruner` (5), and on the RDO parts
+`dy_rdo_load_small` (6), `dy_rdo_quant` (2) and `dy_rdo_col_small` (7), each
+with `make reset-check-<unit>`. Section 5 of the implementation document
+gives the checks.
+
+`make sta-top` has not linked the whole design, because the RDO datapath has no complete set of part netlists on this tree. Two partial links ran during this release with the RDO datapath open and quadtree tiles 1 to 3 timed with the netlist of tile 0, on part netlists made before the re-timing of the quadtree's PU engines, the neighbor manager and the predictor. The first (regs, fetch, pruner, quadtree, packer; 728 s, 3.0 GB) found no path between units below +174 ps, the worst at +279.7 ps from the packer into the quadtree. The second (quadtree, neighbor manager, pruner, predictor; 404 s, 4.4 GB) found 1,374 endpoints of paths from the quadtree into the neighbor manager below +174 ps, the worst at +73.8 ps from a tile's commit register through the quadtree's commit select into the neighbor tiles. Section 6.4 of the implementation document gives both.
 
 The whole design's size, summed from the runs above, and the flop arrays of
 more than 1,024 bits are given in section 7 of the implementation document.
@@ -228,68 +232,50 @@ more than 1,024 bits are given in section 7 of the implementation document.
 Each line gives the issue and its reason. Failing tests that stay in the
 suite are listed in `dv/tb/known_issues.list`, and the run counts them apart.
 
-- Timing at 575 MHz is not closed with the 174 ps of margin (10 % of the
-  period) that units too large to lay out here must have before placement.
-  Below it, in `make synth-<run>`: the quadtree's candidate pick from one PU
-  engine to another (+54.8 ps, `dy_qt_tile`); the neighbor manager's open
-  handshake, `open_i` to `prune_valid_o` (−36.2 ps port to port in
-  `dy_neighbor_own`) and to `open_ready_o` (+108.2 ps); the whole neighbor
-  manager at +15.0 ps; the 4×4 fast path (+3.3 ps); the column stage of the
-  small lane (−132.4 ps, quantizer control to product); the RDO rate unit's
-  weight and mode-bit ports (−98.5 ps, 16 slots, after its λ select moved a
-  stage ahead of the multiply, where it was −666.7 ps); and the scheduler at
-  +134.1 ps (laid out, +65.4 ps after route).
-  Paths that start at a part's input port are judged from the register that
-  drives that port in the parent and are not measured in one run.
-- The RDO datapath has no whole figure. Its 4×4 fast path is at +3.3 ps
-  register to register, the small lane's column stage at −132.4 ps in the
-  quantizer, and the small lane's load stage at −15.3 ps from `job_i` to
-  `ready_o`, port to port. The runs of the small lane's output stage, the
-  large lane's load, column and output stages, the quantizer and the
-  transforms alone, and the lanes and the datapath whole, did not finish on
-  this tree: they were stopped for lack of time, except the flat fast
-  path, which stopped at its 5,400 s limit in ABC and was then run
-  hierarchically.
-- `make sta-top` was not run on this tree. The quadtree, predictor, neighbor
-  manager and RDO datapath have part netlists only, and joining parts into
-  a unit netlist is defined for the RDO datapath alone. No path across a
-  unit boundary is timed on this tree.
-- Layout: `dy_sched` is the only unit laid out to the end. The `dy_regs`
-  layout was stopped in its second detailed-route iteration with 553
-  violations, for lack of time.
-  `dy_packer` and `dy_fetch` were not laid out, because one layout runs at a
-  time. The pruner, predictor, neighbor manager, quadtree and RDO datapath
-  are too large to lay out on a 24 GB machine.
-- `make test-netlist NETLIST_UNITS=dy_fetch` fails `smoke 1` on the
-  predictor's assertion `a_md_answer`. Beside the fetch's RTL the netlist's
-  `prune_wr_addr_o` leads by one word within each group of four while every
-  other output matches. The cause is not known. Verilator's evaluation of
-  the ASAP7 cells' table primitives is suspected but not shown, and the same
-  netlist passes the Icarus reset check.
+- Timing at 575 MHz is not closed for the whole design. `make sta-top` has
+  not linked the RDO datapath, whose large-lane stages, small-lane output
+  stage whole, 32-point transforms, lanes and whole unit have no finished
+  run on this tree (implementation section 6.5). Partial links found paths from the quadtree's commit and open registers through its own select logic into the neighbor manager at +73.8 ps (1,087 endpoints), +105.3 ps and +119.1 ps, on netlists from before this release's re-timing, and they were not re-timed.
+- Below the 174 ps margin (10 % of the period) that units too large to lay
+  out must have before placement, in `make synth-<run>`: the small lane's output stage, −112.4 ps from its `rsp_entry` register to the `rsp_o` port, which in the lane feeds the response select and the result register of `dy_rdo` (implementation section 6.6);
+  the predictor's `ref_rsp_i` (+6.2 ps) and the array's beat ports
+  (+12.6 ps), and the quadtree tile's `weights_i` (+96.5 ps), `thresh_i`
+  (+106.5 ps) and `rdo_data_i` (+157.4 ps), all input ports driven by a
+  register in the neighbouring unit, so they are judged from that register
+  and are not measured in one run; and the scheduler at +134.1 ps (laid out,
+  +65.4 ps after route).
+- Two port-to-port paths remain through each quadtree tile into the
+  scheduler, `cand_num_i` to `pass_o` (+210.3 ps in the tile run) and
+  `pass_grant_i` to `pass_o` (+339.0 ps), and one through the RDO column
+  stage's sequencer, `job_i` to `ready_o` (+389.3 ps). None is timed end to
+  end.
+- Layout: `dy_sched` and `dy_regs` are laid out to the end. The `dy_packer` layout was started after `dy_regs` and had not finished when these figures were taken. `dy_fetch` (64,889 cells, 76 macros) was not laid out, because one layout runs at a time. The pruner, predictor, neighbor manager, quadtree
+  and RDO datapath are too large to lay out on a 24 GB machine.
+- The neighbor manager holds an accepted open for a cycle before its
+  capture, and any commit now waits while any tile changes CTU, not only
+  the changing tile. The pruner read of a held open is repeated every cycle
+  it is held.
 - The flop-array list of the implementation document (section 7.3) was made
   with a Yosys elaboration whose script is not in the repository, so no make
   target reproduces it. The quadtree's 16 held reconstruction banks of
   64 × 40 bits are built from flops by the RAM wrapper, because each is
   below its 4,096-bit limit, at about 1,890 µm² each against 229 µm² for one
   `fakeregfile_64x64`.
-- The 4×4 loop has a median of 60 (8-bit) and 64 (10-bit) cycles in
-  `perf_4k_two_rows` on this tree (budget 40), and the previous release's
-  runs reached a maximum of 253 cycles (10-bit, thresholds never firing).
-  The loop's steps add up to 34 cycles in the 8-bit variant and 35 in the
-  10-bit variant (design review DR-28), the minimums of that run; the rest
-  is waiting. A pass that pauses can add up to two cycles (DR-23),
-  passes of other tiles queued in the predictor ahead of a 4×4 pass can add
-  20 to 40 (DR-24), and the 10-bit wait from shortlist to RDO request
-  reaches 113 cycles without a shown cause (DR-25). This release's quadtree
-  re-timing adds one cycle per commit, which is counted in those sums.
-- The longest predictor pass is 10 cycles, against 8 in the plan. A pass
-  starts on its first original word and pauses while the MD store refuses a
-  later word (design review DR-23).
-- Node resolution to the next 16×16 sibling reaches 323 to 1,179 cycles
-  (budget 16), and unsplit J arrives after the last child's commit (DR-11)
-  for up to 2,392 of 9,686 nodes in `perf_4k_never` (10-bit). The
-  children of a 16×16 node finish before its unsplit TU returns from the
-  large lane.
+- The 4×4 loop misses its budget of 40 cycles: its median is 63 (8-bit) and 66 (10-bit) cycles in `perf_4k_two_rows`, and its maximum over the throughput runs is 134 (8-bit) and 99 (10-bit) cycles (`make test-tb-long`). Its steps
+  add up to 36 cycles in the 8-bit variant and 37 in the 10-bit variant
+  (design review DR-28), the commit register, the held open and the
+  registered reference read included; the rest is waiting. A pass that
+  pauses can add up to two cycles (DR-23), and passes of other tiles queued
+  in the predictor ahead of a 4×4 pass can add 20 to 40 (DR-24). The wait
+  from shortlist to RDO request reaches 99 (8-bit, `perf_4k_two_rows`) and 20 (10-bit) cycles without a shown
+  cause (DR-25).
+- The longest predictor pass is 10 cycles, against 8 in the plan. A
+  pass starts on its first original word and pauses while the MD store
+  refuses a later word (design review DR-23).
+- Node resolution to the next 16×16 sibling misses its budget of 16
+  cycles (maximum 1,266 cycles in `perf_4k_never`, 10-bit), and unsplit J arrives after the last child's
+  commit (DR-11) for up to 2,193 of 9,607 nodes in `perf_4k_never`. The children
+  of a 16×16 node finish before its unsplit TU returns from the large lane.
 - `chain_nxn` fails its reach rule at seed 78 (8-bit, 404 of 812 8×8 nodes go
   NxN) and seed 84 (10-bit, 495 of 992), just under the majority that the
   test asks for. Every beat matches the model.
@@ -298,25 +284,23 @@ suite are listed in `dv/tb/known_issues.list`, and the run counts them apart.
   accumulators (2 × 2,432 bits) and the predictor's reference-set queue (3 ×
   1,440 bits) are flop arrays by design and are read and written in parallel.
 - Area is above the plan. The RDO datapath holds 273,488 flop bits at
-  elaboration, the 4×4 fast path takes 177,370 generic cells, and the large
-  lane's engines are busy only a fifth of the time.
+  elaboration (a Yosys elaboration without a make target), the 4×4 fast path
+  takes 177,336 ASAP7 cells (`make synth-dy_rdo_fast`), and the large lane's
+  engines are busy only a fifth to a third of the time.
 - The summed RD cost meets the 8 % target per QP, but single pictures do
   not: smptehdbars is 17.0 % (8-bit) and 8.2 % (10-bit) above the
   exhaustive search at QP 22 and 8.6 % (10-bit) at QP 37, and testsrc2 8.9 %
-  (8-bit) at QP 22.
+  (8-bit) at QP 22 (`make test-rdcost`, per-picture lines).
 - The fetch's assertion that every RDO read hits a live region slot matches
   slots by z-order index, so it cannot tell region k from region k + 2 of a
   two-region CTU.
-- The top-level testbench counted only the last job's scoreboard errors
-  toward a test's verdict until this release. Every finished job's errors
-  now count. A job cut by a reset still loses its scoreboard's errors.
-- Coverage is 99.68 % of lines and 99.29 % of branches of `rtl/` after 127
-  excluded points (`make coverage`), and every covergroup bin is hit. Unhit
-  are the retire of an RMD shortlist in the cycle in which a 4×4 shortlist
-  is done, the `else` arms of two `open_done_i` tests and a commit branch of
-  the quadtree, and four lines and six branches of constant functions of
-  `dy_rdo_xform` that run at elaboration only. The coverage of a test that
-  stops as a listed known issue is not counted.
+- A job cut by a reset loses its scoreboard's errors. Every finished job's
+  errors count toward the test's verdict.
+- The reset synchronizer's release is not timed across the units (design
+  review DR-15), because the whole design is not linked, and a reset
+  released close to a clock edge is not simulated. The whole-design timing
+  holds the unbuffered reset net's slew at the Liberty maximum of 320 ps.
+- Coverage is 99.53 % of lines and 99.44 % of branches of `rtl/` after 134 excluded points (`make coverage`), and every covergroup bin is hit. Unhit are the retire of an RMD shortlist in the cycle in which a 4×4 shortlist is done, a commit branch of the quadtree walk, and the lines and branches of constant functions of `dy_rdo_fast` and `dy_rdo_xform` that run at elaboration only. The coverage of a test that stops as a listed known issue is not counted.
 - M19 and M37 survive and are waived, the table's two waivers. M19's
   mutated bound also gathers column 16 of a 16×16 TU, which the 16-point
   transform does not read. M37 adds a register with no reader. Neither is
@@ -332,21 +316,5 @@ suite are listed in `dv/tb/known_issues.list`, and the run counts them apart.
 - `chain_nxn` and `chain_reset` run at QP 16 and below in the 8-bit variant,
   because above that fewer than half of the 8×8 CUs of their content choose
   NxN.
-- `.ci/run` on a clean clone with an empty HOME passed but took 2,001 s and
-  10,278 CPU seconds on this 8-core machine, over both limits. It shared the
-  machine with a layout run and a second `.ci/run` for its first 16 and 31
-  minutes and with two throughput runs later, so these figures are
-  inflated by the load, and the run was not repeated alone. The changes of
-  this release to the mutant builds (no line coverage and grouped C++ for
-  copies that miss the compiler cache, the runtime objects compiled once)
-  were estimated to save about 1,000 CPU seconds, and the three new rows to
-  add about 330 (M36 on a copy of its own). Its closing line counts the two
-  listed `chain_nxn` runs as failed, and the run passes. Since then a
-  top-level bench joins its C++ into 16 compiler inputs, which cut a cold
-  8-bit build from 995 to 672 CPU seconds (`make tb-build-8b`, measured alone
-  on the loaded machine), and a proof whose compared netlists are unchanged
-  is not run again (the proofs of M30 and M33 took 1,045 CPU seconds). The whole
-  run was not repeated, so it is not known to meet either limit. The test
-  lists and the proofs of changed netlists remain the largest pieces
-  (test plan section 10.5).
-- Release 1.0 is not made, because timing and layout are not closed.
+- `.ci/run` on a clean clone with an empty HOME passed in 1,693 s but took 8,404 CPU seconds on this 8-core machine, over the 8,000 limit (setup 25, checks 720, test 5,194, mutants 2,465). The machine ran throughput, RD-cost, synthesis and layout runs beside it, so the figure is inflated by an unknown share, and the run was not repeated alone. Its mutant stage proved M30 again, because the load stage had changed, and the record of that proof is committed since, which is expected to save about 550 CPU seconds in the next run (the four proofs took 575 s alone). Its closing line counts the two listed `chain_nxn` runs as failed, and the run passes.
+- Release 1.0 is not made, because timing, layout and the CI time are not closed.
