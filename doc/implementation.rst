@@ -374,9 +374,12 @@ Unit               Cells      Layout (``make pnr-<unit>``)
                               corners (see below)
 ``dy_regs``        18,893     routed with no violation, slack met at both
                               corners (see below)
-``dy_packer``      23,689     started after ``dy_regs`` on two threads,
-                              in global route when these figures were
-                              taken, no figure
+``dy_packer``      23,689     stopped in the clock-tree step after 1,205 s:
+                              hold repair reached the flow's buffer limit
+                              after 5,561 buffers, with −50.9 ps of hold
+                              slack left at the write-data pins of the
+                              ``fakeregfile_32x46`` macros of
+                              ``u_syn.u_blk_store``
 ``dy_fetch``       64,889     not run, above the 60,000-cell guide
 ``dy_pruner``      119,754    too large for this machine
 ``dy_pred``,       about      too large for this machine

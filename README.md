@@ -204,7 +204,7 @@ at the slow (WC) and fast (BC) corners after detailed route.
 | `dy_sched` | 635.9 | 51 % | +65.4 / +687.5 ps | +19.1 / +44.7 ps | 0 | 0.60 mW | `make pnr-dy_sched` |
 | `dy_regs` | 8,358.0 | 36 % | +238.0 / +746.1 ps | +47.6 / +24.1 ps | 0 | 3.33 mW | `make pnr-dy_regs PNR_CORES=6` |
 
-The `dy_regs` layout took 9,858 s at a peak of 9.6 GB on six threads, most of it in detailed route, whose violations fell from 6,424 after the first iteration to none after the fifth. The unit has 3,201 ports. The `dy_packer` layout (`make pnr-dy_packer`, two threads) was started after it and had finished placement and clock tree, and was in global route, when these figures were taken, so it has no figure. `dy_fetch` was not laid out, because one layout runs at a time. Section 6.2 of the implementation document gives each layout's state.
+The `dy_regs` layout took 9,858 s at a peak of 9.6 GB on six threads, most of it in detailed route, whose violations fell from 6,424 after the first iteration to none after the fifth. The unit has 3,201 ports. The `dy_packer` layout (`make pnr-dy_packer`, two threads) stopped after 1,205 s in the clock-tree step: its hold repair reached the flow's buffer limit after 5,561 buffers, with −50.9 ps of hold slack left at the write-data pins of the `fakeregfile_32x46` macros of the syntax block store (`u_syn.u_blk_store`). `dy_fetch` was not laid out, because one layout runs at a time. Section 6.2 of the implementation document gives each layout's state.
 
 `make test-netlist` runs `smoke 1` on the 10-bit top with `dy_sched`,
 `dy_regs`, `dy_packer` and `dy_fetch` as synthesized netlists with the ASAP7
@@ -248,7 +248,7 @@ suite are listed in `dv/tb/known_issues.list`, and the run counts them apart.
   `pass_grant_i` to `pass_o` (+339.0 ps), and one through the RDO column
   stage's sequencer, `job_i` to `ready_o` (+389.3 ps). None is timed end to
   end.
-- Layout: `dy_sched` and `dy_regs` are laid out to the end. The `dy_packer` layout was started after `dy_regs` and had not finished when these figures were taken. `dy_fetch` (64,889 cells, 76 macros) was not laid out, because one layout runs at a time. The pruner, predictor, neighbor manager, quadtree
+- Layout: `dy_sched` and `dy_regs` are laid out to the end. The `dy_packer` layout stopped in its clock-tree step on hold repair at the write-data pins of its block-store macros (−50.9 ps, the flow's buffer limit reached), and was not repeated. `dy_fetch` (64,889 cells, 76 macros) was not laid out, because one layout runs at a time. The pruner, predictor, neighbor manager, quadtree
   and RDO datapath are too large to lay out on a 24 GB machine.
 - The neighbor manager holds an accepted open for a cycle before its
   capture, and any commit now waits while any tile changes CTU, not only
