@@ -490,6 +490,19 @@ one cycle.
 6.4 Whole-design timing
 -----------------------
 
+The last link of this tree, ``make sta-top STA_TOP_OPEN=dy_rdo`` with
+``QT_TILE_RUNS`` naming tile 0 four times, joined every unit but the RDO
+datapath from the runs of section 6.1. Its worst slack is +160.2 ps and its
+total negative slack 0. The 268 endpoints below +174 ps are the neighbor
+manager's tile registers at the end of paths from a quadtree tile's commit
+register (``u_link.commit_valid_o``) through the quadtree's commit select.
+The worst path through each other boundary is +329.2 ps (``dy_regs`` to the
+quadtree's ``lead_rows_q``), +475.7 ps (``dy_regs`` to the fetch), +540.0 ps
+(pruner to the fetch) and +446.2 ps (neighbor manager's ``ref_rsp_o`` to
+the predictor's ``x_beat_q``). The partial links below were made earlier, on
+netlists from before the re-timing of the quadtree PU engines, the neighbor
+manager and the predictor.
+
 ``make sta-top`` has not linked the whole design on this tree. The neighbor
 manager's own logic finished only under a 5,400 s limit (``make
 synth-dy_neighbor_own`` stopped at the default 2,400 s in ABC), and the

@@ -222,7 +222,19 @@ platform's models in Icarus. The netlist reset check passes on `dy_sched`
 with `make reset-check-<unit>`. Section 5 of the implementation document
 gives the checks.
 
-`make sta-top` has not linked the whole design, because the RDO datapath has no complete set of part netlists on this tree. Two partial links ran with the RDO datapath open and quadtree tiles 1 to 3 timed with the netlist of tile 0, on part netlists made before the re-timing of the quadtree's PU engines, the neighbor manager and the predictor. The first (regs, fetch, pruner, quadtree, packer; 728 s, 3.0 GB) found no path between units below +174 ps, the worst at +279.7 ps from the packer into the quadtree. The second (quadtree, neighbor manager, pruner, predictor; 404 s, 4.4 GB) found 1,374 endpoints of paths from the quadtree into the neighbor manager below +174 ps, the worst at +73.8 ps from a tile's commit register through the quadtree's commit select into the neighbor tiles. Section 6.4 of the implementation document gives both.
+`make sta-top STA_TOP_OPEN=dy_rdo` linked every unit but the RDO datapath
+on this tree's netlists, with quadtree tiles 1 to 3 timed with the netlist
+of tile 0 (`QT_TILE_RUNS`). Its worst slack is +160.2 ps and its total
+negative slack 0. The 268 endpoints below +174 ps all lie on paths from a
+quadtree tile's commit register (`u_link.commit_valid_o`) through the
+quadtree's commit select into the neighbor manager's tile registers. The
+worst path through each other boundary is +329.2 ps (`dy_regs` to the
+quadtree), +475.7 ps (`dy_regs` to the fetch), +540.0 ps (pruner to the
+fetch) and +446.2 ps (neighbor manager to the predictor). Before this
+release's re-timing the same quadtree paths were at +73.8 ps. The RDO
+datapath is not linked, because its large-lane stages, 32-point transforms,
+lanes and whole unit have no finished run. Section 6.4 of the implementation
+document gives the earlier partial links.
 
 The whole design's size, summed from the runs above, and the flop arrays of
 more than 1,024 bits are given in section 7 of the implementation document.
@@ -234,7 +246,10 @@ suite are listed in `dv/tb/known_issues.list`, and the run counts them apart.
 
 - Timing at 575 MHz is not closed for the whole design. `make sta-top` has
   not linked the RDO datapath, whose large-lane stages, 32-point transforms,
-  lanes and whole unit have no finished run on this tree (implementation section 6.5). Partial links found paths from the quadtree's commit and open registers through its own select logic into the neighbor manager at +73.8 ps (1,087 endpoints), +105.3 ps and +119.1 ps, on netlists from before this release's re-timing, and they were not re-timed.
+  lanes and whole unit have no finished run on this tree (implementation section 6.5). The link of every other unit (`make sta-top
+  STA_TOP_OPEN=dy_rdo`) has +160.2 ps on 268 endpoints from the quadtree
+  tiles' commit registers through the quadtree's commit select into the
+  neighbor manager, below the 174 ps margin, and they were not re-timed.
 - Below the 174 ps margin (10 % of the period) that units too large to lay
   out must have before placement, in `make synth-<run>`: the small lane's output stage, −112.4 ps from its `rsp_entry` register to the `rsp_o` port, which in the lane feeds the response select and the result register of `dy_rdo` (implementation section 6.6);
   the predictor's `ref_rsp_i` (+6.2 ps) and the array's beat ports
