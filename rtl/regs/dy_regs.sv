@@ -150,6 +150,7 @@ module dy_regs
 
   irq_bits_t                          irq_enable_q;
   irq_bits_t                          irq_status_q;
+  irq_bits_t                          irq_pin_q;
   error_bits_t                        error_status_q;
   state_e                             state_q;
   logic                               start_q;
@@ -223,7 +224,7 @@ module dy_regs
       AddrChromaStride: read_data = apb_data_t'(chroma_stride_q);
       AddrPicSize:      read_data = {3'b000, height_q, 3'b000, width_q};
       AddrTileCols:     read_data = apb_data_t'(tile_cols_q);
-      AddrPicQp:        read_data = apb_data_t'(pic_qp_q);
+      AddrPicQp:        read_data = apb_data_t'(unsigned'(pic_qp_q));
       AddrQpmapBaseLo:  read_data = qpmap_base_lo_q;
       AddrQpmapBaseHi:  read_data = apb_data_t'(qpmap_base_hi_q);
       AddrQpmapEn:      read_data = apb_data_t'(qpmap_en_q);
@@ -481,6 +482,8 @@ module dy_regs
   logic        job_start;
   irq_bits_t   irq_set;
   irq_bits_t   irq_clear;
+  irq_bits_t   irq_enable_d;
+  irq_bits_t   irq_status_d;
   error_bits_t error_set;
   error_bits_t error_clear;
 
@@ -535,15 +538,27 @@ module dy_regs
     end
   end
 
+  assign irq_enable_d = (access && write && (paddr == AddrIrqEnable)) ?
+                        irq_bits_t'(pwdata[1:0]) : irq_enable_q;
+  assign irq_status_d = (irq_status_q & ~irq_clear) | irq_set;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       irq_enable_q <= '0;
       irq_status_q <= '0;
     end else begin
-      if (access && write && (paddr == AddrIrqEnable)) begin
-        irq_enable_q <= irq_bits_t'(pwdata[1:0]);
-      end
-      irq_status_q <= (irq_status_q & ~irq_clear) | irq_set;
+      irq_enable_q <= irq_enable_d;
+      irq_status_q <= irq_status_d;
+    end
+  end
+
+  // Interrupt pins from their own flops, so that a status bit and its enable
+  // changing on one edge cannot pulse the pin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      irq_pin_q <= '0;
+    end else begin
+      irq_pin_q <= irq_status_d & irq_enable_d;
     end
   end
 
@@ -591,8 +606,8 @@ module dy_regs
 
   assign start_o     = start_q;
   assign busy_o      = (state_q != StIdle);
-  assign irq_done_o  = irq_status_q.done && irq_enable_q.done;
-  assign irq_error_o = irq_status_q.error && irq_enable_q.error;
+  assign irq_done_o  = irq_pin_q.done;
+  assign irq_error_o = irq_pin_q.error;
 
 `ifndef SYNTHESIS
   a_pready_one_cycle :
@@ -640,6 +655,8 @@ module dy_regs
   assert property (@(posedge clk_i) disable iff (!rst_ni) error_seen_q && !job_start |=> $stable(
       error_addr_q
   ));
+  a_irq_pins_follow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) irq_pin_q == (irq_status_q & irq_enable_q));
   a_axi_error_recorded :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                                         axi_error_i |=> error_status_q.axi_response && error_seen_q);
