@@ -24,6 +24,7 @@ module dy_tile_geom
   localparam int unsigned CtuCntWidth = 7;
   localparam int unsigned ProdWidth   = 8;  // t * PicWidthInCtbs, t <= 3
   localparam int unsigned RecipWidth  = 17;
+  localparam int unsigned ExactCols   = (2 ** ProdWidth - 1) / 3;
   // verilog_format: on
 
   // x / 3 is taken as (x * 171) >> 9, exact for x below 512
@@ -134,9 +135,11 @@ module dy_tile_geom
 `ifndef SYNTHESIS
   a_tiles_legal :
   assert property (@(posedge clk_i) disable iff (!rst_ni) num_tiles_q <= 3'(NumTiles));
+  // The products wrap above ExactCols columns. The descriptor check rejects
+  // such widths at START, but the registers may hold them while idle.
   a_bound_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                                   (num_tiles_q == 3'(NumTiles)) |->
+                                   (num_tiles_q == 3'(NumTiles)) && (pic_cols_q <= CtuCntWidth'(ExactCols)) |->
                                    (bound_q[1] <= bound_q[2]) && (bound_q[2] <= bound_q[3]) &&
                                    (bound_q[3] <= bound_q[4]));
 `endif
