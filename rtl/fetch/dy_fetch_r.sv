@@ -292,9 +292,21 @@ module dy_fetch_r
   // Assertions
   // ===========================================================================
 
+  // Beats of bursts issued before a reset can arrive with any RID, so a beat
+  // of the job's tag must match a burst only once a job has started
+  logic job_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_seen_q <= 1'b0;
+    end else if (start_i) begin
+      job_seen_q <= 1'b1;
+    end
+  end
+
   a_burst_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    r_valid_i && (r_id_i == job_i.job_tag) |-> burst_valid_i);
+    job_seen_q && r_valid_i && (r_id_i == job_i.job_tag) |-> burst_valid_i);
 
   a_rlast :
   assert property (@(posedge clk_i) disable iff (!rst_ni) take |-> (r_last_i == beat_last));
