@@ -77,6 +77,7 @@ Field               8-bit variant  10-bit variant  Meaning
 
 Registers are 32 bits wide at word addresses. PREADY is asserted in the
 second cycle of the access phase, so every transfer has one wait state.
+A write takes effect at the end of the first cycle of its access phase.
 PSTRB and PPROT are ignored, and every write is a full-word write. Reads are
 served whether BUSY is high or low. Fields not listed read as zero, and a
 write to an RO register has no effect and returns no error.
@@ -144,14 +145,14 @@ Every RW register resets to zero. ``i`` runs from 0 to 51.
 3.3 Job control
 ---------------
 
-A write of 1 to START while BUSY is low starts a job with the current
-register contents, and BUSY rises in the next cycle. Configuration writes
-(addresses 0x040 and up) while
-BUSY is high have no effect and return PSLVERR, and so does any access to an
-address not in the map. The job is done
-when both streams have accepted the last beat of the last CTU. BUSY then
-falls and IRQ_STATUS.DONE is set. ``irq_done_o`` is IRQ_STATUS.DONE AND
-IRQ_ENABLE.DONE, and ``irq_error_o`` likewise for ERROR.
+A write of 1 to START while BUSY is low starts a job with the current register
+contents, and BUSY rises in the next cycle. Configuration writes (addresses
+0x040 and up) while BUSY is high have no effect and return PSLVERR, and so
+does any access to an address not in the map. The job is done when both
+streams have accepted the last beat of the last CTU. BUSY then falls and
+IRQ_STATUS.DONE is set. ``irq_done_o`` is driven from its own flop and equals
+IRQ_STATUS.DONE AND IRQ_ENABLE.DONE in every cycle, and ``irq_error_o``
+likewise for ERROR.
 
 Plane samples are one byte each in the 8-bit variant and one 16-bit
 little-endian word each in the 10-bit variant, with bits 15:10 ignored. The
@@ -162,14 +163,15 @@ multiples of 16, and strides at least the row size in bytes.
 3.4 Errors
 ----------
 
-ERROR_STATUS records why an error was reported. DESCRIPTOR is set when a
-START write finds the descriptor invalid (section 9 of the specification),
-and the job does not start. START_BUSY is set when START is written while
-BUSY is high, and the write is otherwise ignored. AXI_RESPONSE is set when a
-read beat of the current job arrives with RRESP equal to SLVERR or DECERR,
-and the job goes on with the data as returned. DESCRIPTOR and AXI_RESPONSE
-also set IRQ_STATUS.ERROR, while START_BUSY does not. The bits are cleared by
-writing one to them and by a START write that starts a job.
+ERROR_STATUS records why an error was reported. DESCRIPTOR is set when a START
+write finds the descriptor invalid (section 9 of the specification). The job
+then does not start, and DONE is not set. START_BUSY is set when START is
+written while BUSY is high, and the write is otherwise ignored. AXI_RESPONSE
+is set when a read beat of the current job arrives with RRESP equal to SLVERR
+or DECERR, and the job goes on with the data as returned. DESCRIPTOR and
+AXI_RESPONSE also set IRQ_STATUS.ERROR, while START_BUSY does not. The bits
+are cleared by writing one to them and by a START write that starts a job.
+IRQ_STATUS is cleared only by writing one to its bits.
 
 ERROR_ADDR_HI and ERROR_ADDR_LO hold ARADDR of the burst whose read data
 carried the first SLVERR or DECERR response since the job started. They read
@@ -205,23 +207,35 @@ Pass                                           Beats
 =============================================  =====
 
 The predictor is idle when a job starts and when it ends, so after a job
-PRED_BUSY equals the number of beats of the job. A read returns the count
-as it stands in the first cycle of its access phase, without that cycle.
-Reads are served while BUSY is high, so the load over a window of a job can
-be measured from two reads of each counter.
+PRED_BUSY equals the number of beats of the job. The passes that a job issues
+depend on timing, because early termination and the running-sum stop cancel
+work that may already have issued. The count is therefore not fixed by the
+decisions. A read returns the count as it stands in the first cycle of its
+access phase, without that cycle. Reads are served while BUSY is high, so the
+load over a window of a job can be measured from two reads of each counter.
 
 4 AXI4 Read Master
 ==================
 
 Every burst is INCR with 16-byte beats (ARSIZE 4), at most 8 beats, and never
-crosses a 4 KB boundary. ARID equals the job tag. ARLOCK, ARCACHE, ARPROT and
-ARQOS are zero. At most 16 bursts are outstanding. RREADY is low while
-``rst_ni`` is low and for two cycles after it rises, because the block leaves
-reset through a two-stage synchronizer. From the third rising edge of
-``clk_i`` on it stays high, and read data whose RID differs from the job tag is
-dropped. The other outputs (PREADY, ARVALID, both TVALIDs) are held low over
-the same cycles. Read data
+crosses a 4 KB boundary. Reads stay inside the rows of the three planes and,
+when QPMAP_EN is 1, the map, each rounded up to whole 16-byte beats. ARID
+equals the job tag. ARLOCK, ARCACHE, ARPROT and ARQOS are zero. At most 16
+bursts are outstanding. RREADY is low while ``rst_ni`` is low and for two
+cycles after it rises, because the block leaves reset through a two-stage
+synchronizer. From the third rising edge of ``clk_i`` on it stays high, and
+read data whose RID differs from the job tag is dropped. The other outputs
+(PREADY, ARVALID, both TVALIDs) are held low over the same cycles. Read data
 returns in order because one ID is used. RRESP is ignored by the datapath.
+
+When ``rst_ni`` falls, ARVALID and both TVALIDs fall at once, whatever the
+state of their handshakes. An address that has not been accepted is withdrawn
+before ARREADY, every packet open on a stream ends without TLAST, and the next
+packet on each stream starts with TUSER 1. An AXI interconnect must either be
+reset with the block or take an address only in a cycle in which ARVALID and
+ARREADY are both high and allow ARVALID to fall without a handshake. A stream
+consumer must either be reset with the block or see the block's reset and
+discard every packet that is open at that time.
 
 4.1 Reset and job tags
 ----------------------
@@ -240,7 +254,8 @@ outlive fifteen later jobs to be taken as data.
 
 Each CTU produces one packet on the syntax stream with TDEST equal to its
 tile. TUSER is 1 on the first beat, and TLAST is 1 on the last beat. Packets
-of different tiles interleave only between regions.
+of different tiles interleave only between regions. A CTU header is followed
+directly by its first region.
 
 5.2 CTU header and region beats
 -------------------------------
@@ -271,7 +286,8 @@ Bits       Field
 =========  =================================================================
 [1:0]      region index
 [2]        split flag of the 32×32 node
-[6:3]      split flags of its four 16×16 nodes, z-order
+[6:3]      split flags of its four 16×16 nodes, bit 3 + k for node k in
+           z-order
 [127:7]    zero
 =========  =================================================================
 
@@ -300,7 +316,8 @@ Bits              Field
 [23:18]           chroma prediction mode
 [24+16k +: 16]    PU k (k = 0 to 3, zero for PUs that do not exist):
                   [5:0] luma mode, [6] prev_intra_luma_pred_flag, [8:7] mpm_idx,
-                  [13:9] rem_intra_luma_pred_mode
+                  [13:9] rem_intra_luma_pred_mode, the field that
+                  prev_intra_luma_pred_flag does not select is zero
 [127:88]          zero
 ================  =================================================================
 
@@ -316,10 +333,10 @@ beat ``i / 8``.
 ==============
 
 Each CTU produces one packet on the recon stream with TDEST equal to its tile,
-TUSER 1 on the first beat and TLAST 1 on the last. The first beat holds the
-same fields as bits [25:0] of the syntax CTU header. Each region with an
-in-picture sample then follows in z-order as a region header beat and its
-samples.
+TUSER 1 on the first beat and TLAST 1 on the last. The first beat equals the
+syntax CTU header. Packets interleave as on the syntax stream. Each region
+with an in-picture sample then follows in z-order as a region header beat and
+its samples.
 
 The region header beat holds the fields of the following table.
 
@@ -328,7 +345,8 @@ Bits           Field
 =============  =================================================================
 [1:0]          region index
 [2]            split flag of the 32×32 node
-[6:3]          split flags of its 16×16 nodes
+[6:3]          split flags of its 16×16 nodes, as in the region beat of the
+               syntax record
 [7+7k +: 7]    decoder QpY of the CU covering 8×8 block k (z-order in the
                region, k = 0 to 15), two's complement, zero outside the picture
 [127:119]      zero
@@ -357,6 +375,7 @@ Records of different tiles on one stream    interleaved at region boundaries onl
                                             order between tiles is free
 Records of one tile                         CTU raster order inside the tile
 Lead between tiles                          a CTU of row r + 2 leaves only after
-                                            every tile's row r has left
+                                            every tile's row r has left both
+                                            streams
 Syntax and recon streams                    independent, either may run ahead
 ==========================================  =====================================

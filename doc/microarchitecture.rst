@@ -561,7 +561,8 @@ plain arrays and whose synthesis mapping uses the ASAP7 fakeram macros. Both
 wrappers take the shape table and the tiling of ``dy_ram_pkg``, which picks,
 among the macros of the wrapper's port kind, the shape with the smallest total
 footprint, and on a tie the one with fewer macros. A read selects the row of
-macros with ``dy_ram_row_mux``.
+macros with ``dy_ram_row_mux``, which registers the row of each read and shows
+that row's data until the next read.
 
 The following table lists the stores of the mode pruner.
 

@@ -60,9 +60,9 @@ tile column ``t`` and walks its CTUs in raster order inside the tile. Contexts
 
 A tile never runs more than one CTU row ahead of the slowest active tile. A
 tile context starts a CTU of row ``r + 2`` only after the packer has sent the
-last region of every CTU of row ``r`` of every active tile. This bounds the
-buffering a downstream filter needs when it works across tile edges, because
-beats of all tiles share one stream.
+last region of every CTU of row ``r`` of every active tile on both streams.
+This bounds the buffering a downstream filter needs when it works across tile
+edges, because beats of all tiles share one stream.
 
 A CTU is four 32×32 regions in z-order. A region with no sample inside the
 picture is skipped. The 64×64 level is always split.
