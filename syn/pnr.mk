@@ -97,6 +97,29 @@ reset-check-%:
 	@grep -q "reset check: PASS" $(RESET_BUILD)/$*/sim.log
 
 # =============================================================================
+# Interrupt pin check
+# =============================================================================
+
+# The interrupt pins of dy_regs are level outputs that an interrupt controller
+# can sample in another clock domain, where a glitch would be latched. Each
+# pin must be driven by one flop through buffers and inverters only. The
+# netlist is the one that reset-check-dy_regs reads.
+IRQ_PINS   = irq_done_o irq_error_o
+IRQ_BUILD := $(BUILD)/irq
+
+.PHONY: irq-check
+
+irq-check:
+	@test -n "$(FLOW_HOME)" || { echo "irq-check: FAIL, FLOW_HOME is not set"; exit 1; }
+	@test -s $(call reset_netlist,dy_regs) || \
+	  { echo "irq-check: FAIL, no netlist $(call reset_netlist,dy_regs)"; exit 1; }
+	@mkdir -p $(IRQ_BUILD)
+	@libs="$$(make -s -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk DY_ROOT=$(CURDIR) \
+	  WORK_HOME=$(CURDIR)/$(IRQ_BUILD)/flow print-LIB_FILES | sed -n 's/^LIB_FILES: //p')"; \
+	  test -n "$$libs" || { echo "irq-check: FAIL, no Liberty files from the flow"; exit 1; }; \
+	  YOSYS=$(YOSYS) $(PYTHON) syn/irq_check.py $(call reset_netlist,dy_regs) dy_regs "$(IRQ_PINS)" $$libs
+
+# =============================================================================
 # Top-level test on unit netlists
 # =============================================================================
 
