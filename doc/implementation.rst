@@ -300,6 +300,26 @@ models, comparing every known output bit. Outputs that Icarus leaves at X
 are counted apart, because the data outputs of flops without reset are X
 until first written.
 
+5.4 Interrupt pins
+------------------
+
+The interrupt pins ``irq_done_o`` and ``irq_error_o`` are level outputs. An
+interrupt controller can sample them through its own synchronizer in
+another clock domain, where an edge-configured input latches any pulse, so
+each pin is driven by its own flop in ``dy_regs``. A zero-delay simulation
+cannot show a glitch, and ``make irq-check`` checks the structure in the
+synthesized netlist instead. It reads the netlist of ``dy_regs`` that the
+reset check reads (``PNR_DIR``, section 5.1) in Yosys, with the flow's
+Liberty files as black boxes, and follows each pin back through the cells
+that drive it (``syn/irq_check.py``). A pin passes if the path holds only
+cells of one input (buffers and inverters) and ends at an output of exactly
+one flop, which is a Liberty cell with an ``ff`` group. The flow's flops
+(``DFFHQNx*`` and ``DFFASRHQNx1``) have inverted outputs, so an inverter
+normally follows the flop. A cell of more than one input, a latch or clock
+gate, a net with no driver or with several, a constant or an input port
+fails the pin. A missing or unreadable netlist, a cell that is not in the
+Liberty files, or a pin that is not a one-bit output fails the check.
+
 6 Results
 =========
 
@@ -318,7 +338,7 @@ formatted with Verible, which changed whitespace only.
 ==========================  =========  ==========  ========  ======  ===========  ======================================
 Run                         Cells      Area (µm²)  Flops     Macros  WNS (ps)     Worst path
 ==========================  =========  ==========  ========  ======  ===========  ======================================
-``dy_regs``                 18,893     2,521       3,200     0       +505.6
+``dy_regs``                 18,287     2,469       3,202     0       +428.1       ``pred_busy_i`` to ``pred_busy_q``
 ``dy_fetch``                64,889     45,933      9,441     76      +171.5       ``geom_i``, from a register of
                                                                                   ``dy_regs``, +475.7 in the link
                                                                                   (section 6.4)
@@ -345,6 +365,10 @@ Run                         Cells      Area (µm²)  Flops     Macros  WNS (ps) 
                                                                                   (section 6.2)
 ``dy_packer``               23,689     3,779       3,956     7       +507.9
 ==========================  =========  ==========  ========  ======  ===========  ======================================
+
+The row of ``dy_regs`` is ``make synth-dy_regs`` on the registers' current
+RTL, which drives the interrupt pins from their own flops. The run took
+40 s at a peak of 342 MB.
 
 The neighbor manager's reference logic (``dy_nbr_refs``) is timed inside
 ``dy_neighbor_own``, where only the slots are black boxes. Its own run and
@@ -427,7 +451,7 @@ folder, so their tree is not recorded.
 Run                      Control bits    Result  Icarus peak (MB)
 =======================  ==============  ======  ===================
 ``dy_sched``             21              pass
-``dy_regs``              3,100           pass
+``dy_regs``              3,100           pass    275
 ``dy_packer``            34              pass
 ``dy_fetch``             20              pass    704
 ``dy_pruner``            5               pass    1,163
@@ -453,12 +477,16 @@ listed units as netlists and every other unit as RTL, built with
 ``dy_fetch``                                  2.6 GB      0.6 GB               none differing, 35,440 cycles
 ``dy_pruner``                      119,754    21.0 min,   11.2 min,  131 s     pass, 5,499 beats compared,
                                               2.7 GB      0.6 GB               none differing, 35,440 cycles
+``dy_regs``                        18,287     1.7 min,    1.1 min,   38 s      pass, 5,499 beats compared,
+                                              0.9 GB      0.6 GB               none differing, 36,404 cycles
 =================================  =========  ==========  =========  ========  ===============================
 
 The five units were not built together. Verilator's peak grew with the
 netlist cells in the two runs, so about 5 GB would be needed for the
 229,424 cells of all five, more than one job's share of the machine. The
-four largest units have no whole netlist.
+four largest units have no whole netlist. The ``dy_regs`` row is
+``make test-netlist NETLIST_UNITS=dy_regs`` on the registers' current RTL,
+3.5 min in all.
 
 With the platform's sequential models (``NETLIST_SEQ_CELLS``) the fetch's
 netlist fails ``smoke 1`` on the predictor's assertion ``a_md_answer``. The
@@ -486,6 +514,28 @@ bits in 626, 3,119 and 3,248 of those cycles, which the replay counts
 apart. A replay of the same trace with each line's outputs taken from the
 next line failed on 1,219 port-cycles, so the replay detects a shift of
 one cycle.
+
+The following table gives ``make irq-check PNR_DIR=build/synth`` on the
+netlist of ``make synth-dy_regs``, on this tree and on the registers'
+previous RTL (commit 9ebefcf), where each pin was the AND of the status and
+enable flops. For the latter the check was copied into a checkout of that
+commit, which was synthesized there.
+
+============  =====================  ======  ================================================
+RTL           Pin                    Result  Path from the pin
+============  =====================  ======  ================================================
+this tree     ``irq_done_o``         pass    ``INVx1`` from the ``QN`` pin of ``DFFASRHQNx1``
+                                             ``irq_done_o$_DFF_PN0_``
+this tree     ``irq_error_o``        pass    ``INVx1`` from the ``QN`` pin of ``DFFASRHQNx1``
+                                             ``irq_error_o$_DFF_PN0_``
+9ebefcf       ``irq_done_o``         fail    ``NOR2x1``, a cell of two inputs
+9ebefcf       ``irq_error_o``        fail    ``NOR2x1``, a cell of two inputs
+============  =====================  ======  ================================================
+
+The check also passes on the synthesis netlist (``1_2_yosys.v``) of a
+``make pnr-dy_regs`` run whose ``dy_regs.sv`` is that of this tree. The
+final netlist of a layout run (``RESET_NETLIST=6_final.v``) was not
+checked.
 
 6.4 Whole-design timing
 -----------------------
