@@ -52,7 +52,7 @@ def read_netlist(netlist, module, libraries):
     with tempfile.TemporaryDirectory() as folder:
         output = os.path.join(folder, "netlist.json")
         script = "".join("read_liberty -lib %s; " % library for library in libraries)
-        script += "read_verilog %s; hierarchy -check -top %s; write_json %s" % (netlist, module, output)
+        script += "read_verilog %s; hierarchy -top %s; write_json %s" % (netlist, module, output)
         result = subprocess.run([os.environ.get("YOSYS", "yosys"), "-q", "-p", script],
                                 capture_output=True, text=True)
         if result.returncode != 0:
@@ -70,11 +70,15 @@ def walk(design, pin, flops, others):
         fail("%s is not a one-bit output of the netlist" % pin)
 
     # Drivers and input ports by net bit
+    # Tap, filler and decap cells of a layout netlist have no Liberty view and
+    # no connection, so only a connected cell must have pin directions
     drivers = {}
     for name, cell in design["cells"].items():
         directions = cell.get("port_directions")
         if directions is None:
-            fail("cell %s (%s) has no pin directions" % (name, cell["type"]))
+            if any(cell["connections"].values()):
+                fail("cell %s (%s) has no pin directions" % (name, cell["type"]))
+            continue
         for pin_name, bits in cell["connections"].items():
             if directions[pin_name] != "input":
                 for bit in bits:
