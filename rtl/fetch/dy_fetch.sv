@@ -105,6 +105,7 @@ module dy_fetch
   dy_fetch_burst_t                  burst;
   logic                             burst_pop;
   logic            [CountWidth-1:0] outstanding;
+  logic                             reads_done;
   logic                             r_ready_q;
 
   dy_fetch_ar #(
@@ -132,7 +133,8 @@ module dy_fetch
       .burst_valid_o  (burst_valid),
       .burst_o        (burst),
       .burst_pop_i    (burst_pop),
-      .outstanding_o  (outstanding)
+      .outstanding_o  (outstanding),
+      .reads_done_o   (reads_done)
   );
 
   // RREADY rises in the first cycle after reset and stays high
@@ -185,6 +187,7 @@ module dy_fetch
       .r_resp_i     (axi_rsp_i.r.resp),
       .r_last_i     (axi_rsp_i.r.last),
       .burst_valid_i(burst_valid),
+      .reads_done_i (reads_done),
       .burst_i      (burst),
       .burst_pop_o  (burst_pop),
       .wr_valid_o   (wr_valid),

@@ -41,7 +41,10 @@ module dy_fetch_ar
     output logic                                               burst_valid_o,
     output dy_fetch_burst_t                                    burst_o,
     input  logic                                               burst_pop_i,
-    output logic            [$clog2(Cfg.MaxOutstanding+1)-1:0] outstanding_o
+    output logic            [$clog2(Cfg.MaxOutstanding+1)-1:0] outstanding_o,
+
+    // Every burst of the job issued and returned
+    output logic reads_done_o
 );
 
   // ===========================================================================
@@ -348,6 +351,8 @@ module dy_fetch_ar
       ar_valid_q <= 1'b0;
     end
   end
+
+  assign reads_done_o = (&walk_done_q) && (state_q == SeqIdle) && (outstanding_o == '0);
 
   assign ar_valid_o = ar_valid_q;
   assign ar_id_o    = ar_id_q;

@@ -26,6 +26,10 @@ module dy_fetch_r
 
     // Oldest burst in flight
     input  logic            burst_valid_i,
+    // Only the assertions read it
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic            reads_done_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  dy_fetch_burst_t burst_i,
     output logic            burst_pop_o,
 
@@ -292,21 +296,24 @@ module dy_fetch_r
   // Assertions
   // ===========================================================================
 
-  // Beats of bursts issued before a reset can arrive with any RID, so a beat
-  // of the job's tag must match a burst only once a job has started
-  logic job_seen_q;
+  // Beats of bursts issued before a reset can arrive at any time with any
+  // RID, so a beat of the job's tag must match a burst only from START until
+  // every read of the job has returned
+  logic reads_live_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      job_seen_q <= 1'b0;
+      reads_live_q <= 1'b0;
     end else if (start_i) begin
-      job_seen_q <= 1'b1;
+      reads_live_q <= 1'b1;
+    end else if (reads_done_i) begin
+      reads_live_q <= 1'b0;
     end
   end
 
   a_burst_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    job_seen_q && r_valid_i && (r_id_i == job_i.job_tag) |-> burst_valid_i);
+    reads_live_q && r_valid_i && (r_id_i == job_i.job_tag) |-> burst_valid_i);
 
   a_rlast :
   assert property (@(posedge clk_i) disable iff (!rst_ni) take |-> (r_last_i == beat_last));
