@@ -317,8 +317,10 @@ one flop, which is a Liberty cell with an ``ff`` group. The flow's flops
 (``DFFHQNx*`` and ``DFFASRHQNx1``) have inverted outputs, so an inverter
 normally follows the flop. A cell of more than one input, a latch or clock
 gate, a net with no driver or with several, a constant or an input port
-fails the pin. A missing or unreadable netlist, a cell that is not in the
-Liberty files, or a pin that is not a one-bit output fails the check.
+fails the pin. A missing or unreadable netlist, a connected cell that is not
+in the Liberty files, or a pin that is not a one-bit output fails the check.
+The tap and filler cells of a layout netlist have no Liberty view and no
+connection, so they are passed over.
 
 6 Results
 =========
@@ -396,7 +398,7 @@ Unit               Cells      Layout (``make pnr-<unit>``)
 =================  =========  =================================================
 ``dy_sched``       2,199      routed with no violation, slack met at both
                               corners (see below)
-``dy_regs``        18,893     routed with no violation, slack met at both
+``dy_regs``        18,287     routed with no violation, slack met at both
                               corners (see below)
 ``dy_packer``      23,689     stopped in the clock-tree step after 1,205 s:
                               hold repair reached the flow's buffer limit
@@ -424,18 +426,19 @@ WC       +65.4            0.0           +19.1           0.0           5.95e-04
 BC       +687.5           0.0           +44.7           0.0           9.40e-04
 =======  ===============  ============  ==============  ============  ===========
 
-The following table gives the summary of ``make pnr-dy_regs PNR_CORES=6``,
-which took 9,858 s at a peak of 9.6 GB, most of it in detailed route on a
-machine shared with seven other jobs. The core is 8,358.0 µm² at 30 %
-placement utilization, the cells take 3,012 µm² (36 % after the flow's
-repair), and the router's violations fell from 6,424 after its first
-iteration to 760, 470, 12 and none. The unit has 3,201 ports.
+The following table gives the summary of ``make pnr-dy_regs PNR_CORES=5``,
+which took 2,266 s at a peak of 9.3 GB. The core is 8,195.9 µm² at 30 %
+placement utilization, the cells take 2,965 µm² (36 % after the flow's
+repair), and the router's violations fell from 6,361 after its first
+iteration to 703, 396, 3 and none. The unit has 3,201 ports. The run's
+synthesis netlist equals that of ``make synth-dy_regs`` on this tree except
+for the source-file attributes.
 
 =======  ===============  ============  ==============  ============  ===========
 Corner   Setup WNS (ps)   Setup TNS     Hold WNS (ps)   Hold TNS      Power (W)
 =======  ===============  ============  ==============  ============  ===========
-WC       +238.0           0.0           +47.6           0.0           3.33e-03
-BC       +746.1           0.0           +24.1           0.0           5.31e-03
+WC       +268.9           0.0           +23.2           0.0           3.52e-03
+BC       +763.2           0.0           +28.8           0.0           5.61e-03
 =======  ===============  ============  ==============  ============  ===========
 
 6.3 Netlist checks
@@ -515,27 +518,24 @@ apart. A replay of the same trace with each line's outputs taken from the
 next line failed on 1,219 port-cycles, so the replay detects a shift of
 one cycle.
 
-The following table gives ``make irq-check PNR_DIR=build/synth`` on the
-netlist of ``make synth-dy_regs``, on this tree and on the registers'
-previous RTL (commit 9ebefcf), where each pin was the AND of the status and
-enable flops. For the latter the check was copied into a checkout of that
-commit, which was synthesized there.
+The following table gives ``make irq-check`` on the synthesis netlist of
+``make synth-dy_regs`` (``PNR_DIR=build/synth``) and on the final netlist of
+``make pnr-dy_regs`` (``RESET_NETLIST=6_final.v``).
 
-============  =====================  ======  ================================================
-RTL           Pin                    Result  Path from the pin
-============  =====================  ======  ================================================
-this tree     ``irq_done_o``         pass    ``INVx1`` from the ``QN`` pin of ``DFFASRHQNx1``
+==================  ===============  ======  ====================================================
+Netlist             Pin              Result  Path from the pin
+==================  ===============  ======  ====================================================
+synthesis           ``irq_done_o``   pass    ``INVx1`` from the ``QN`` pin of ``DFFASRHQNx1``
                                              ``irq_done_o$_DFF_PN0_``
-this tree     ``irq_error_o``        pass    ``INVx1`` from the ``QN`` pin of ``DFFASRHQNx1``
+synthesis           ``irq_error_o``  pass    ``INVx1`` from the ``QN`` pin of ``DFFASRHQNx1``
                                              ``irq_error_o$_DFF_PN0_``
-9ebefcf       ``irq_done_o``         fail    ``NOR2x1``, a cell of two inputs
-9ebefcf       ``irq_error_o``        fail    ``NOR2x1``, a cell of two inputs
-============  =====================  ======  ================================================
+layout              ``irq_done_o``   pass    output ``BUFx2``, then the same ``INVx1`` and flop
+layout              ``irq_error_o``  pass    output ``BUFx2``, then the same ``INVx1`` and flop
+==================  ===============  ======  ====================================================
 
-The check also passes on the synthesis netlist (``1_2_yosys.v``) of a
-``make pnr-dy_regs`` run whose ``dy_regs.sv`` is that of this tree. The
-final netlist of a layout run (``RESET_NETLIST=6_final.v``) was not
-checked.
+The reset check of section 5.1 also passes on the final netlist of
+``make pnr-dy_regs`` (``make reset-check-dy_regs RESET_NETLIST=6_final.v``,
+3,100 control bits known on the 32 cycles after reset).
 
 6.4 Whole-design timing
 -----------------------

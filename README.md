@@ -121,6 +121,7 @@ the wall time and CPU seconds of each stage and of the whole run.
 | `make synth-check` | every synthesis run's module, top parameters and black boxes declared in the RTL |
 | `make pnr`, `make pnr-<unit>` | stock-flow layout of a unit through detailed route, with slow- and fast-corner timing, DRC, area and power read from the flow's reports (outside CI) |
 | `make reset-check-<unit>` | the synthesized netlist from X in Icarus, every listed control output known after reset (outside CI) |
+| `make irq-check` | each interrupt pin of the `dy_regs` netlist (synthesis or layout, as for the reset check) driven by one flop through buffers and inverters only (outside CI) |
 | `make test-netlist` | top-level `smoke 1` (10-bit) with the units of `NETLIST_UNITS` as synthesized netlists with the ASAP7 cell and macro models, or beside their RTL with `NETLIST_BESIDE` (outside CI) |
 | `make test-cell-models` | the Verilator models of the ASAP7 sequential cells against the platform's models in Icarus (outside CI) |
 
@@ -178,7 +179,7 @@ gives every run with its path groups.
 
 | Unit or part | Cells | Area (µm²) | Flops | Macros | Worst setup slack at 575 MHz | Measured by |
 |---|---|---|---|---|---|---|
-| `dy_regs` | 18,893 | 2,521 | 3,200 | 0 | +505.6 ps | `make synth-dy_regs` |
+| `dy_regs` | 18,287 | 2,469 | 3,202 | 0 | +428.1 ps | `make synth-dy_regs` |
 | `dy_fetch` | 64,889 | 45,933 | 9,441 | 76 | +171.5 ps at `geom_i`, from a `dy_regs` register | `make synth-dy_fetch` |
 | `dy_pruner` | 119,754 | 19,561 | 14,570 | 9 | +532.7 ps | `make synth-dy_pruner` |
 | `dy_neighbor` own logic, slots as black boxes | 272,898 | 36,059 | 27,084 | 16 | +305.6 ps at `geom_i`, from a `dy_regs` register | `make synth-dy_neighbor_own SYNTH_TIMEOUT=5400` |
@@ -202,15 +203,17 @@ at the slow (WC) and fast (BC) corners after detailed route.
 | Unit | Core area (µm²) | Utilization | Setup WNS, WC / BC | Hold WNS, WC / BC | Router violations | Power, WC | Measured by |
 |---|---|---|---|---|---|---|---|
 | `dy_sched` | 635.9 | 51 % | +65.4 / +687.5 ps | +19.1 / +44.7 ps | 0 | 0.60 mW | `make pnr-dy_sched` |
-| `dy_regs` | 8,358.0 | 36 % | +238.0 / +746.1 ps | +47.6 / +24.1 ps | 0 | 3.33 mW | `make pnr-dy_regs PNR_CORES=6` |
+| `dy_regs` | 8,195.9 | 36 % | +268.9 / +763.2 ps | +23.2 / +28.8 ps | 0 | 3.52 mW | `make pnr-dy_regs PNR_CORES=5` |
 
-The `dy_regs` layout took 9,858 s at a peak of 9.6 GB on six threads, most of it in detailed route, whose violations fell from 6,424 after the first iteration to none after the fifth. The unit has 3,201 ports. The `dy_packer` layout (`make pnr-dy_packer`, two threads) stopped after 1,205 s in the clock-tree step: its hold repair reached the flow's buffer limit after 5,561 buffers, with −50.9 ps of hold slack left at the write-data pins of the `fakeregfile_32x46` macros of the syntax block store (`u_syn.u_blk_store`). `dy_fetch` was not laid out, because one layout runs at a time. Section 6.2 of the implementation document gives each layout's state.
+The `dy_regs` layout took 2,266 s at a peak of 9.3 GB on five threads, and its detailed route's violations fell from 6,361 after the first iteration to none after the fifth. The unit has 3,201 ports. `make irq-check` finds each interrupt pin driven by one flop through an inverter and a buffer in its final netlist, and the reset check passes on that netlist. The `dy_packer` layout (`make pnr-dy_packer`, two threads) stopped after 1,205 s in the clock-tree step: its hold repair reached the flow's buffer limit after 5,561 buffers, with −50.9 ps of hold slack left at the write-data pins of the `fakeregfile_32x46` macros of the syntax block store (`u_syn.u_blk_store`). `dy_fetch` was not laid out, because one layout runs at a time. Section 6.2 of the implementation document gives each layout's state.
 
 `make test-netlist` runs `smoke 1` on the 10-bit top with `dy_sched`,
 `dy_regs`, `dy_packer` and `dy_fetch` as synthesized netlists with the ASAP7
 cell models, bit-exact against the model (5,499 beats, none differing,
 35,440 cycles), and passes with `dy_pruner` as a netlist in a run of its
-own. The other units stay RTL, because they have no whole netlist. Verilator
+own. The registers' netlist of that run came before their interrupt-pin
+flops, and their current netlist passes `smoke 1` in a run of its own
+(`make test-netlist NETLIST_UNITS=dy_regs`). The other units stay RTL, because they have no whole netlist. Verilator
 updates the platform's sequential cell models with blocking assignments, so
 one flop could take another's new value at the same edge. The Verilator
 builds therefore use models of the sequential cells written as ordinary
