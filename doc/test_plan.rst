@@ -114,7 +114,10 @@ saturated            samples at 0 and full scale, 10-bit samples with noise in
                      bits 15:10
 regs                 ID, VERSION, reset values, PSLVERR on unmapped addresses and
                      on a configuration write while busy, START while busy
-                     ignored with ERROR_STATUS.START_BUSY, write-one-to-clear
+                     ignored with ERROR_STATUS.START_BUSY, write-one-to-clear,
+                     every RW register read back after writes of the top bit
+                     of each field, all ones and random values, cut to the field
+                     widths of interface section 3.2, PIC_QP from −64 to 63
 axi_errors           beats of several bursts answered with SLVERR or DECERR,
                      error interrupt, ERROR_STATUS.AXI_RESPONSE, ERROR_ADDR of
                      the first failing burst, output still bit-exact
@@ -126,6 +129,18 @@ qpmap_reset          reset_midway with a delta-QP map that changes at every CTU
 descriptor_errors    every invalid descriptor of specification section 9, each
                      with no traffic, ERROR_STATUS.DESCRIPTOR and the error
                      interrupt, then a valid job
+idle_registers       width 6,765 with four tile columns held while idle, then 240
+                     random and out-of-range values in the descriptor,
+                     threshold, weight and λ registers with idle cycles after
+                     each write, START on every descriptor that the model
+                     rejects (ERROR_STATUS.DESCRIPTOR, no traffic, BUSY low,
+                     DONE clear), then a valid job
+stale_beats          read beats of every RID and RRESP, with and without RLAST,
+                     while idle after reset and with JOB_TAG written, a reset
+                     with four or more bursts outstanding whose beats still
+                     arrive, then the next job with stale beats of its tag
+                     before START and of other tags, some with SLVERR or
+                     DECERR, while it runs (no error may be reported)
 back_to_back         five jobs of different sizes, tile counts and QPs, each
                      with its done interrupt
 dr*                  design-review cases of section 3
@@ -861,12 +876,12 @@ random value. The random source is seeded by ``+verilator+seed``, which is the
 test seed unless the list line names another one with ``init:N``. Records must
 stay bit-exact against the model from every initial state.
 
-``make test`` runs the reset tests (``reset_midway``, ``reset_twice`` and
-``qpmap_reset``) and two pictures (``smoke`` and ``partial``) from three
-initial states each, the test seed and the seeds 1,000 and 2,000 above it,
-in both variants. ``make test-tb-long`` runs every other test of the default
-list from the two further initial states, 1,000 and 2,000 above its seed, so
-that with ``make test`` every default test runs from three.
+``make test`` runs the reset tests (``reset_midway``, ``reset_twice``,
+``qpmap_reset`` and ``stale_beats``) and two pictures (``smoke`` and
+``partial``) from three initial states each, the test seed and the seeds 1,000
+and 2,000 above it, in both variants. ``make test-tb-long`` runs every other
+test of the default list from the two further initial states, 1,000 and 2,000
+above its seed, so that with ``make test`` every default test runs from three.
 
 10.3 Mutant Runs
 ----------------

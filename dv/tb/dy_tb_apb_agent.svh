@@ -197,6 +197,57 @@ class dy_tb_apb_agent;
     check(RegErrorAddrHi, 32'(expected[39:32]), {"ERROR_ADDR_HI ", what});
   endtask
 
+  // ===========================================================================
+  // Field widths of the register map
+  // ===========================================================================
+
+  // Read-back mask of an RW register, zero for any other address
+  function bit [31:0] field_mask(bit [11:0] addr);
+    if (addr >= RegLambda && addr < RegLambda + 12'(8 * NumQpEntries)) begin
+      return addr[2] ? 32'h000F_FFFF : 32'h0FFF_FFFF;
+    end
+    if (addr >= RegWeights && addr <= RegWeights + 12'h34 && addr[1:0] == 2'b00)
+      return 32'h0000_0FFF;
+    case (addr)
+      RegIrqEnable:    return 32'h0000_0003;
+      RegLumaBaseLo:   return 32'hFFFF_FFFF;
+      RegLumaBaseHi:   return 32'h0000_00FF;
+      RegCbBaseLo:     return 32'hFFFF_FFFF;
+      RegCbBaseHi:     return 32'h0000_00FF;
+      RegCrBaseLo:     return 32'hFFFF_FFFF;
+      RegCrBaseHi:     return 32'h0000_00FF;
+      RegLumaStride:   return 32'h0000_FFFF;
+      RegChromaStride: return 32'h0000_FFFF;
+      RegPicSize:      return 32'h1FFF_1FFF;
+      RegTileCols:     return 32'h0000_0007;
+      RegPicQp:        return 32'h0000_007F;
+      RegQpmapBaseLo:  return 32'hFFFF_FFFF;
+      RegQpmapBaseHi:  return 32'h0000_00FF;
+      RegQpmapEn:      return 32'h0000_0001;
+      RegJobTag:       return 32'h0000_000F;
+      RegTh32:         return 32'hFFFF_FFFF;
+      RegTh16:         return 32'hFFFF_FFFF;
+      RegTh8:          return 32'hFFFF_FFFF;
+      default:         return 32'h0;
+    endcase
+  endfunction
+
+  // Highest bit of every field of an RW register
+  function bit [31:0] field_tops(bit [11:0] addr);
+    bit [31:0] mask;
+    mask = field_mask(addr);
+    return mask & ~(mask >> 1);
+  endfunction
+
+  // Every RW register of the descriptor, the thresholds, weights and lambda
+  // table, in address order
+  function void rw_registers(output bit [11:0] list[$]);
+    list.delete();
+    for (int addr = RegLumaBaseLo; addr < RegLambda + 8 * NumQpEntries; addr += 4) begin
+      if (field_mask(12'(addr)) != 0) list.push_back(12'(addr));
+    end
+  endfunction
+
   task busy(output bit value);
     bit [31:0] data;
     read(RegStatus, data);

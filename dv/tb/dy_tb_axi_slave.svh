@@ -10,6 +10,14 @@ class dy_tb_axi_burst;
   int unsigned                     beat;
 endclass
 
+// Read beat that answers no burst, as left over from before a reset
+class dy_tb_axi_stale;
+  bit [   TagWidth-1:0] id;
+  bit [            1:0] resp;
+  bit                   last;
+  bit [StreamWidth-1:0] data;
+endclass
+
 class dy_tb_axi_slave;
 
   virtual dy_tb_axi_if                vif;
@@ -31,6 +39,11 @@ class dy_tb_axi_slave;
   longint unsigned                    last_activity;
   bit                                 ar_ready_now;
   bit                                 r_valid_now;
+  bit                                 stale_now;
+
+  // Beats sent ahead of any burst beat, whatever the design asked for
+  dy_tb_axi_stale                     stale_beats                  [$];
+  int unsigned                        stale_sent;
 
   // Statistics
   int unsigned                        bursts;
@@ -109,6 +122,22 @@ class dy_tb_axi_slave;
     vif.cb.r_last   <= 1'b0;
     ar_ready_now = 0;
     r_valid_now  = 0;
+    stale_now    = 0;
+  endfunction
+
+  function void add_stale_beat(bit [TagWidth-1:0] id, bit [1:0] resp, bit last);
+    dy_tb_axi_stale beat;
+    beat      = new();
+    beat.id   = id;
+    beat.resp = resp;
+    beat.last = last;
+    for (int w = 0; w < StreamWidth / 32; w++) beat.data[32*w+:32] = $urandom;
+    stale_beats.push_back(beat);
+  endfunction
+
+  // True once the design has taken every stale beat
+  function bit stale_drained();
+    return stale_beats.size() == 0 && !(r_valid_now && stale_now);
   endfunction
 
   function bit [StreamWidth-1:0] beat_data(bit [AddrWidth-1:0] addr);
@@ -178,7 +207,13 @@ class dy_tb_axi_slave;
         accept(burst);
         last_activity = cycle;
       end
-      if (r_valid_now && vif.cb.r_ready) begin
+      if (r_valid_now && vif.cb.r_ready && stale_now) begin
+        void'(stale_beats.pop_front());
+        stale_sent++;
+        last_activity = cycle;
+        r_valid_now = 0;
+        stale_now = 0;
+      end else if (r_valid_now && vif.cb.r_ready) begin
         head = pending[0];
         head.beat++;
         beats_sent++;
@@ -190,7 +225,14 @@ class dy_tb_axi_slave;
       // Next cycle
       ar_ready_now = $urandom_range(99) < arready_percent;
       vif.cb.ar_ready <= ar_ready_now;
-      if (!r_valid_now) begin
+      if (!r_valid_now && stale_beats.size() > 0) begin
+        r_valid_now = 1;
+        stale_now   = 1;
+        vif.cb.r_id   <= stale_beats[0].id;
+        vif.cb.r_data <= stale_beats[0].data;
+        vif.cb.r_resp <= stale_beats[0].resp;
+        vif.cb.r_last <= stale_beats[0].last;
+      end else if (!r_valid_now) begin
         if (pending.size() > 0 && pending[0].due <= cycle && $urandom_range(
                 99
             ) >= gap_percent) begin
@@ -216,14 +258,15 @@ class dy_tb_axi_slave;
     return $sformatf(
         {
           "AXI %0d bursts, %0d beats, %0d max outstanding, %0d crossings, ",
-          "%0d errors injected, %0d stray reads"
+          "%0d errors injected, %0d stray reads, %0d stale beats"
         },
         bursts,
         beats_sent,
         max_outstanding,
         crossings,
         errors_injected,
-        stray_reads
+        stray_reads,
+        stale_sent
     );
   endfunction
 

@@ -109,6 +109,12 @@ class dy_tb_settings;
       end
       "descriptor_errors": begin
       end
+      "idle_registers": begin
+      end
+      "stale_beats": begin
+        syn_ready = 75;
+        rec_ready = 75;
+      end
       "back_to_back": begin
         watchdog = 60000;
       end
@@ -424,17 +430,20 @@ class dy_tb_env;
   int unsigned          ctus;
   dy_tb_reach           reach;
   bit                   model_only;
+  bit                   stale_before_start;
+  bit                   stale_in_job;
+  int unsigned          stale_in_job_sent;
 
   // Throughput window, from the first CTU row out to the last row's start,
   // or by CTUs in a job of fewer than three rows
   bit                   perf_stop;
   int unsigned          perf_points;
-  longint unsigned      perf_cycle     [2];
-  longint unsigned      perf_job_cycles[2];
-  longint unsigned      perf_pred_busy [2];
-  int unsigned          perf_ctus      [2];
-  bit                   perf_valid     [2];
-  string                perf_lines     [$];
+  longint unsigned      perf_cycle         [2];
+  longint unsigned      perf_job_cycles    [2];
+  longint unsigned      perf_pred_busy     [2];
+  int unsigned          perf_ctus          [2];
+  bit                   perf_valid         [2];
+  string                perf_lines         [$];
 
   function new(virtual dy_tb_ctrl_if ctrl, virtual dy_tb_apb_if apb_vif,
                virtual dy_tb_axi_if axi_vif, virtual dy_tb_axis_if syn_vif,
@@ -809,6 +818,7 @@ class dy_tb_env;
     configure_agents();
     apb.program_job(job);
     apb.check_program(job);
+    if (stale_before_start) send_stale_idle(job.job_tag);
 
     if (model.error != "") begin
       if (!settings.expect_reject) begin
@@ -830,6 +840,11 @@ class dy_tb_env;
     if (settings.min_pred_busy != 0) begin
       fork
         perf_window();
+      join_none
+    end
+    if (stale_in_job) begin
+      fork
+        send_stale_in_job();
       join_none
     end
     wait_done(cut_after, done);
@@ -1072,6 +1087,7 @@ class dy_tb_env;
     apb.check_error_addr('0, "after reset");
     apb.read(12'h03C, data, 1'b1);
     apb.write(12'h7F0, 32'h1, 1'b1);
+    check_field_widths();
 
     // Ones written to clear bits set nothing
     apb.write(apb.RegErrorStatus, 32'hFFFF_FFFF);
@@ -1108,6 +1124,46 @@ class dy_tb_env;
     if (!done) return;
     check_end(1'b0);
     apb.check_error_status(32'h0, "after the second job");
+  endtask
+
+  // Every RW register reads back what was written, cut to its fields. Each
+  // is set back to zero before the next, so no two large fields meet.
+  task check_field_widths();
+    bit [11:0] list[$];
+    bit [31:0] values[$];
+    bit [31:0] mask;
+    bit [31:0] qps[8] = '{
+        32'h0000_0079,
+        32'h0000_007F,
+        32'h0000_0040,
+        32'h0000_003F,
+        32'h0000_0033,
+        32'h0000_0016,
+        32'hFFFF_FFF9,
+        32'hFFFF_FFCE
+    };
+    apb.rw_registers(list);
+    list.push_front(apb.RegIrqEnable);
+
+    // Reset values
+    foreach (list[i]) apb.check(list[i], 32'h0, $sformatf("RW register %h after reset", list[i]));
+
+    // Picture QP, negative and positive
+    foreach (qps[i]) begin
+      apb.write(apb.RegPicQp, qps[i]);
+      apb.check(apb.RegPicQp, qps[i] & 32'h7F, $sformatf("PIC_QP written %h", qps[i]));
+    end
+    apb.write(apb.RegPicQp, 32'h0);
+
+    foreach (list[i]) begin
+      mask   = apb.field_mask(list[i]);
+      values = '{apb.field_tops(list[i]), 32'hFFFF_FFFF, $urandom, ~mask, 32'h0};
+      foreach (values[v]) begin
+        apb.write(list[i], values[v]);
+        apb.check(list[i], values[v] & mask, $sformatf(
+                  "RW register %h written %h", list[i], values[v]));
+      end
+    end
   endtask
 
   // START while BUSY is ignored and reported without an interrupt
@@ -1314,6 +1370,297 @@ class dy_tb_env;
   endtask
 
   // ===========================================================================
+  // Register contents while idle
+  // ===========================================================================
+
+  localparam int IdleWrites = 240;
+  localparam int IdleStartEvery = 12;
+
+  // Register values as written, cut to their fields
+  bit [31:0] shadow[bit [11:0]];
+
+  task write_idle(bit [11:0] addr, bit [31:0] value);
+    apb.write(addr, value);
+    shadow[addr] = value & apb.field_mask(addr);
+  endtask
+
+  // Out-of-range and boundary values get as much weight as random ones
+  function bit [31:0] idle_value(bit [11:0] addr);
+    bit [12:0] width;
+    bit [12:0] height;
+    int        kind;
+    if ($urandom_range(2) == 0) return $urandom;
+    case (addr)
+      apb.RegPicSize: begin
+        kind = $urandom_range(3);
+        case (kind)
+          0: width = 13'(8 * $urandom_range(513, 1023));
+          1: width = 13'(8 * $urandom_range(1, 512));
+          2: width = 13'($urandom_range(4097, 8191));
+          default: width = 13'($urandom_range(1, 4096));
+        endcase
+        height = $urandom_range(1) ? 13'(8 * $urandom_range(0, 1023)) : 13'($urandom);
+        return {3'b000, height, 3'b000, width};
+      end
+      apb.RegTileCols: return $urandom_range(7);
+      apb.RegPicQp: return $urandom_range(1) ? 32'($urandom_range(127)) : 32'(-$urandom_range(64));
+      apb.RegLumaStride, apb.RegChromaStride:
+      return $urandom_range(1) ? 32'(16 * $urandom_range(4095)) : 32'($urandom_range(65535));
+      apb.RegLumaBaseLo, apb.RegCbBaseLo, apb.RegCrBaseLo, apb.RegQpmapBaseLo:
+      return $urandom & 32'hFFFF_FFF0;
+      apb.RegTh32, apb.RegTh16, apb.RegTh8:
+      return $urandom_range(3) == 0 ? 32'hFFFF_FFFF : $urandom_range(3);
+      default: return $urandom & apb.field_mask(addr);
+    endcase
+  endfunction
+
+  // Descriptor held in the registers, as the model reads it
+  function string idle_check();
+    dy_model_job held;
+    held                    = new();
+    held.desc.luma_base     = {shadow[apb.RegLumaBaseHi][7:0], shadow[apb.RegLumaBaseLo]};
+    held.desc.cb_base       = {shadow[apb.RegCbBaseHi][7:0], shadow[apb.RegCbBaseLo]};
+    held.desc.cr_base       = {shadow[apb.RegCrBaseHi][7:0], shadow[apb.RegCrBaseLo]};
+    held.desc.qpmap_base    = {shadow[apb.RegQpmapBaseHi][7:0], shadow[apb.RegQpmapBaseLo]};
+    held.desc.luma_stride   = StrideWidth'(shadow[apb.RegLumaStride]);
+    held.desc.chroma_stride = StrideWidth'(shadow[apb.RegChromaStride]);
+    held.desc.width         = PicDimWidth'(shadow[apb.RegPicSize]);
+    held.desc.height        = PicDimWidth'(shadow[apb.RegPicSize] >> 16);
+    held.desc.tile_cols     = 3'(shadow[apb.RegTileCols]);
+    held.desc.pic_qp        = QpWidth'(shadow[apb.RegPicQp]);
+    held.desc.qpmap_en      = shadow[apb.RegQpmapEn][0];
+    held.desc.job_tag       = TagWidth'(shadow[apb.RegJobTag]);
+    return held.check(int'(bit_depth));
+  endfunction
+
+  // A valid descriptor of random geometry, as a base for single faults
+  task program_idle_valid();
+    dy_tb_job valid;
+    int unsigned tiles;
+    tiles = $urandom_range(1, 4);
+    valid = new(8 * $urandom_range(1, 512), 8 * $urandom_range(1, 512), tiles, bit_depth);
+    if (tiles > 1)
+      valid.width = 8 * $urandom_range(dy_model_job::MinTileCtus * CtuSize * tiles / 8, 512);
+    if (!valid.randomize()) begin
+      error("job randomization failed");
+      return;
+    end
+    write_idle(apb.RegLumaBaseLo, valid.luma_base[31:0]);
+    write_idle(apb.RegLumaBaseHi, 32'(valid.luma_base[39:32]));
+    write_idle(apb.RegCbBaseLo, valid.cb_base[31:0]);
+    write_idle(apb.RegCbBaseHi, 32'(valid.cb_base[39:32]));
+    write_idle(apb.RegCrBaseLo, valid.cr_base[31:0]);
+    write_idle(apb.RegCrBaseHi, 32'(valid.cr_base[39:32]));
+    write_idle(apb.RegQpmapBaseLo, valid.qpmap_base[31:0]);
+    write_idle(apb.RegQpmapBaseHi, 32'(valid.qpmap_base[39:32]));
+    write_idle(apb.RegLumaStride, 32'(valid.luma_stride));
+    write_idle(apb.RegChromaStride, 32'(valid.chroma_stride));
+    write_idle(apb.RegPicSize, (32'(valid.height) << 16) | 32'(valid.width));
+    write_idle(apb.RegTileCols, 32'(tiles));
+    write_idle(apb.RegPicQp, 32'(valid.pic_qp) & 32'h7F);
+  endtask
+
+  // START on a descriptor the model rejects
+  task check_idle_reject(string reason);
+    bit [31:0] data;
+    int unsigned bursts;
+    bursts = axi.bursts;
+    apb.start();
+    repeat (8) @(ctrl.cb);
+    for (int i = 0; i < 8; i++) begin
+      apb.busy(data[0]);
+      if (!data[0]) break;
+      repeat (20) @(ctrl.cb);
+    end
+    if (data[0]) error({"idle: BUSY still high after START with a rejected ", reason});
+    apb.read(apb.RegIrqStatus, data);
+    if (data[1:0] != 2'b10)
+      error($sformatf("idle: IRQ_STATUS %b after START, %s", data[1:0], reason));
+    if (!ctrl.cb.irq_error) error({"idle: irq_error_o low after START, ", reason});
+    apb.check_error_status(apb.ErrorDescriptor, {"after START, ", reason});
+    if (axi.bursts != bursts || syn.beats != 0 || rec.beats != 0) begin
+      error({"idle: bus or stream traffic after START, ", reason});
+    end
+    apb.write(apb.RegIrqStatus, 32'h3);
+    apb.write(apb.RegErrorStatus, apb.ErrorDescriptor);
+    apb.check_error_status(32'h0, {"after clearing DESCRIPTOR, ", reason});
+  endtask
+
+  task run_idle_registers();
+    bit    [11:0] list      [$];
+    bit    [11:0] descriptor[$];
+    bit    [11:0] addr;
+    bit    [31:0] data;
+    string        reason;
+    string        reasons   [string];
+    int           starts;
+    int           skipped;
+    bit           done;
+    apb.rw_registers(list);
+    foreach (list[i]) begin
+      shadow[list[i]] = 32'h0;
+      if (list[i] <= apb.RegJobTag) descriptor.push_back(list[i]);
+    end
+
+    // Width 6,765 with four tile columns
+    write_idle(apb.RegTileCols, 32'd4);
+    write_idle(apb.RegPicSize, 32'h0145_1A6D);
+    repeat (10) @(ctrl.cb);
+
+    starts  = 0;
+    skipped = 0;
+    for (int i = 0; i < IdleWrites; i++) begin
+      if (i % IdleStartEvery == IdleStartEvery - 2 && (i / IdleStartEvery) % 2 == 1) begin
+        program_idle_valid();
+      end
+      addr = $urandom_range(3) != 0 ? descriptor[$urandom_range(descriptor.size()-1)] :
+          list[$urandom_range(list.size()-1)];
+      write_idle(addr, idle_value(addr));
+      repeat ($urandom_range(1, 24)) @(ctrl.cb);
+      if (i % IdleStartEvery != IdleStartEvery - 1) continue;
+
+      reason = idle_check();
+      if (reason == "") begin
+        skipped++;
+        continue;
+      end
+      check_idle_reject(reason);
+      starts++;
+      reasons[reason] = 1;
+    end
+
+    // Read-back of every register as left
+    foreach (list[i]) begin
+      apb.check(list[i], shadow[list[i]], $sformatf("RW register %h after idle writes", list[i]));
+    end
+    apb.read(apb.RegStatus, data);
+    if (data[0]) error("idle: BUSY high after the idle writes");
+    reason = "";
+    foreach (reasons[r]) reason = {reason, " [", r, "]"};
+    $display("idle: %0d rejected STARTs, %0d valid descriptors left without START, reasons%s",
+             starts, skipped, reason);
+    if (starts < IdleWrites / IdleStartEvery / 2 || reasons.size() < 3) begin
+      error("reach: fewer than half the START points or three reasons of rejection were hit");
+    end
+
+    run_job(done);
+    if (!done) return;
+    check_end(1'b0);
+  endtask
+
+  // ===========================================================================
+  // Stale read beats
+  // ===========================================================================
+
+  task wait_stale_drained();
+    int unsigned waited;
+    waited = 0;
+    while (!axi.stale_drained() || axi.pending.size() != 0) begin
+      @(ctrl.cb);
+      if (++waited > 20000) begin
+        error("stale: read beats not taken within 20000 cycles while idle");
+        return;
+      end
+    end
+    repeat (8) @(ctrl.cb);
+  endtask
+
+  // Idle block after a reset, whatever arrived on the read channel
+  task check_idle_after_stale(string what);
+    bit [31:0] data;
+    apb.read(apb.RegStatus, data);
+    if (data[0]) error({"stale: BUSY high ", what});
+    apb.read(apb.RegIrqStatus, data);
+    if (data[1:0] != 2'b00) error($sformatf("stale: IRQ_STATUS %b %s", data[1:0], what));
+    if (ctrl.cb.irq_done || ctrl.cb.irq_error) error({"stale: interrupt high ", what});
+    apb.check_error_status(32'h0, what);
+    apb.check_error_addr('0, what);
+    if (syn.beats != 0 || rec.beats != 0) error({"stale: stream beats ", what});
+  endtask
+
+  // Every RID and RRESP, with and without RLAST, around the tag in use
+  task send_stale_idle(bit [TagWidth-1:0] tag);
+    for (int r = 0; r < 4; r++) begin
+      axi.add_stale_beat(tag, 2'(r), 1'b1);
+      axi.add_stale_beat(tag, 2'(r), 1'b0);
+    end
+    for (int id = 0; id < 16; id++) begin
+      axi.add_stale_beat(TagWidth'(id), 2'($urandom_range(3)), 1'($urandom_range(1)));
+    end
+    wait_stale_drained();
+  endtask
+
+  // Beats of other tags between the job's own, some with error responses
+  task send_stale_in_job();
+    dy_tb_job running;
+    running = job;
+    while (!perf_stop && running == job) begin
+      repeat ($urandom_range(50, 300)) @(ctrl.cb);
+      if (perf_stop) break;
+      axi.add_stale_beat(running.job_tag + TagWidth'($urandom_range(1, 15)), 2'($urandom_range(3)),
+                         1'($urandom_range(1)));
+      stale_in_job_sent++;
+    end
+  endtask
+
+  task run_stale_beats();
+    bit [TagWidth-1:0] tag;
+    bit                done;
+
+    // One beat of RID 0, the reset value of JOB_TAG
+    repeat (3) @(ctrl.cb);
+    axi.add_stale_beat('0, AxiRespOkay, 1'b1);
+    wait_stale_drained();
+    check_idle_after_stale("after one stale beat of RID 0");
+    send_stale_idle('0);
+    check_idle_after_stale("after stale beats of every RID");
+
+    // The same with a tag written but no job started
+    tag = TagWidth'($urandom_range(1, 15));
+    apb.write(apb.RegJobTag, 32'(tag));
+    send_stale_idle(tag);
+    check_idle_after_stale("after stale beats with JOB_TAG written");
+
+    // Reset with bursts outstanding. The cut job counts from tag 0, the reset
+    // value, so its beats match JOB_TAG until the next job programs it.
+    job = new(settings.width, settings.height, settings.tile_cols, bit_depth);
+    job.job_tag = '1;
+    run_job(done, settings.reset_after + $urandom_range(settings.reset_spread));
+    if (done) begin
+      error("stale: job finished before the reset");
+      return;
+    end
+
+    // Bursts are outstanding over only part of each CTU, so the reset waits
+    // until several are
+    for (int i = 0; i < 40000 && axi.pending.size() < 4 && !ctrl.cb.irq_done; i++) @(ctrl.cb);
+    if (axi.pending.size() < 4) error("reach: fewer than four bursts outstanding at the reset");
+    $display("stale: reset with %0d bursts outstanding, tag %0d", axi.pending.size(), job.job_tag);
+    syn.drop_cut = 1;
+    rec.drop_cut = 1;
+    reset(2 + $urandom_range(5));
+    apb.check(apb.RegStatus, 32'h0, "STATUS in the first cycle after reset");
+    syn.beats = 0;
+    rec.beats = 0;
+    send_stale_idle(job.job_tag);
+    check_idle_after_stale("after the reset");
+
+    // Next job, with stale beats of its own tag before START and of other
+    // tags while it runs
+    stale_before_start = 1;
+    stale_in_job       = 1;
+    run_job(done);
+    stale_before_start = 0;
+    stale_in_job       = 0;
+    if (!done) return;
+    check_end(1'b0);
+    apb.check_error_status(32'h0, "after a job with stale beats of other tags");
+    $display("stale: %0d stale beats in all, %0d of them during the last job", axi.stale_sent,
+             stale_in_job_sent);
+    if (stale_in_job_sent == 0) error("reach: no stale beat was sent during the job");
+  endtask
+
+  // ===========================================================================
   // Jobs back to back
   // ===========================================================================
 
@@ -1382,6 +1729,14 @@ class dy_tb_env;
         run_descriptor_errors();
         return;
       end
+      "idle_registers": begin
+        run_idle_registers();
+        return;
+      end
+      "stale_beats": begin
+        run_stale_beats();
+        return;
+      end
       "back_to_back": begin
         run_back_to_back();
         return;
@@ -1396,6 +1751,8 @@ class dy_tb_env;
     for (int unsigned r = 0; r < settings.reset_midway; r++) begin
       run_job(done, settings.reset_after + $urandom_range(settings.reset_spread));
       if (done) error("job finished before the reset, so the reset was not under traffic");
+      $display("reset: %0d bursts outstanding, %0d beats of them sent, job tag %0d",
+               axi.pending.size(), axi.pending.size() == 0 ? 0 : axi.pending[0].beat, job.job_tag);
       syn.drop_cut = 1;
       rec.drop_cut = 1;
       reset(2 + $urandom_range(5));
