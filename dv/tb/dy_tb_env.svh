@@ -1605,6 +1605,7 @@ class dy_tb_env;
 
   task run_stale_beats();
     bit [TagWidth-1:0] tag;
+    bit [TagWidth-1:0] cut_tag;
     bit                done;
 
     // One beat of RID 0, the reset value of JOB_TAG
@@ -1642,7 +1643,8 @@ class dy_tb_env;
     apb.check(apb.RegStatus, 32'h0, "STATUS in the first cycle after reset");
     syn.beats = 0;
     rec.beats = 0;
-    send_stale_idle(job.job_tag);
+    cut_tag = job.job_tag;
+    send_stale_idle(cut_tag);
     check_idle_after_stale("after the reset");
 
     // Next job, with stale beats of its own tag before START and of other
@@ -1658,6 +1660,14 @@ class dy_tb_env;
     $display("stale: %0d stale beats in all, %0d of them during the last job", axi.stale_sent,
              stale_in_job_sent);
     if (stale_in_job_sent == 0) error("reach: no stale beat was sent during the job");
+
+    // Idle after a finished job, with the cut job's tag written again
+    apb.write(apb.RegIrqStatus, 32'h3);
+    apb.write(apb.RegJobTag, 32'(cut_tag));
+    syn.beats = 0;
+    rec.beats = 0;
+    send_stale_idle(cut_tag);
+    check_idle_after_stale("after a finished job, with the cut job's tag written again");
   endtask
 
   // ===========================================================================
