@@ -82,14 +82,14 @@ testbench self-test replays the model's own beats through them.
   The CUs of a CTU cover every in-picture 8×8 block exactly once, no CU leaves
   the picture, and the split flags of the region beats agree with the CU
   sizes, including forced nodes and absent nodes.
-* The recon header repeats bits [25:0] of the syntax header, and every recon
-  region header repeats the split flags of the syntax region beat.
+* The recon header equals the syntax header, and every recon region header
+  repeats the split flags of the syntax region beat.
 * The region QpY of every 8×8 block follows the H.265 QP prediction derived
   from the syntax record's cbf flags (specification section 8).
 * Reconstructed samples outside the picture are zero.
 * Another tile's packet cuts in only at a region beat or region header.
 * A CTU of row r + 2 starts on a stream only after every tile's row r has left
-  on that stream.
+  on both streams.
 
 2 Top-Level Tests
 =================

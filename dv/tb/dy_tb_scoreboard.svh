@@ -379,28 +379,33 @@ class dy_tb_scoreboard;
     end
   endfunction
 
-  // A CTU of row r + 2 leaves only after every tile's row r has left on the
-  // same stream
+  // A CTU of row r + 2 leaves only after every tile's row r has left on both
+  // streams
   function void packet_start(dy_tb_stream_e stream, int unsigned tile, int unsigned ctu_y);
-    int unsigned row;
-    int unsigned cols;
+    int unsigned   row;
+    int unsigned   cols;
+    dy_tb_stream_e sent;
     if (int'(ctu_y) > highest_row) highest_row = ctu_y;
     if (ctu_y < 2) return;
     row = ctu_y - 2;
     for (int unsigned t = 0; t < job.tile_cols; t++) begin
       cols = job.col_bound(t + 1) - job.col_bound(t);
-      if (received[stream][t].size() < (row + 1) * cols) begin
-        error($sformatf(
-              "%s tile %0d starts CTU row %0d while tile %0d has sent %0d of the %0d CTUs up to row %0d",
-              stream.name(),
-              tile,
-              ctu_y,
-              t,
-              received[stream][t].size(),
-              (row + 1) * cols,
-              row
-              ));
-        return;
+      for (int s = 0; s < 2; s++) begin
+        sent = dy_tb_stream_e'(s);
+        if (received[sent][t].size() < (row + 1) * cols) begin
+          error($sformatf(
+                "%s tile %0d starts CTU row %0d while tile %0d has sent %0d of the %0d CTUs up to row %0d on the %s stream",
+                stream.name(),
+                tile,
+                ctu_y,
+                t,
+                received[sent][t].size(),
+                (row + 1) * cols,
+                row,
+                sent.name()
+                ));
+          return;
+        end
       end
     end
   endfunction
@@ -467,14 +472,14 @@ class dy_tb_scoreboard;
 
         if (n >= received[StreamRecon][t].size()) continue;
         rec = received[StreamRecon][t][n];
-        if (rec.beat[0][25:0] != syn.beat[0][25:0]) begin
+        if (rec.beat[0] != syn.beat[0]) begin
           error($sformatf(
                 "tile %0d CTU (%0d,%0d): recon header differs from syntax header:%s",
                 t,
                 syn.ctu_x,
                 syn.ctu_y,
                 records.diff(
-                    BeatHeader, syn.beat[0] & 128'h3FF_FFFF, rec.beat[0]
+                    BeatHeader, syn.beat[0], rec.beat[0]
                 )
                 ));
         end
