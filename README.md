@@ -137,7 +137,7 @@ both streams and the last row starting.
 
 | Result | Target | 8-bit | 10-bit | Measured by |
 |---|---|---|---|---|
-| Default top-level tests bit-exact against the model (both streams, every beat) | all | 53 of 54 runs (44 test and seed pairs, five of them from three initial states), `chain_nxn` seed 78 listed | 53 of 54, `chain_nxn` seed 84 listed | `make test` |
+| Default top-level tests bit-exact against the model (both streams, every beat) | all | 57 of 58 runs (46 test and seed pairs, six of them from three initial states), `chain_nxn` seed 78 listed | 57 of 58, `chain_nxn` seed 84 listed | `make test` |
 | Cycles per CTU, 3840×128, whole job / steady state | at most 4,600 | 3,467 / 3,439 | 3,756 / 3,719 | `make test-tb-long` (`perf_4k_two_rows`) |
 | Predictor busy in steady state, same run | at least 85 % | 91.6 % | 91.1 % | `make test-tb-long` (`perf_4k_two_rows`) |
 | 4×4 loop in the same run, minimum / median / maximum cycles | 40 | 36 / 63 / 134 | 37 / 66 / 96 | `make test-tb-long` (`perf_4k_two_rows`) |
@@ -311,6 +311,10 @@ suite are listed in `dv/tb/known_issues.list`, and the run counts them apart.
 - The fetch's assertion that every RDO read hits a live region slot matches
   slots by z-order index, so it cannot tell region k from region k + 2 of a
   two-region CTU.
+- `reset_midway`, `qpmap_reset` and `chain_reset` pulse the reset while no
+  read burst is outstanding, so they reset under stream traffic only. Resets
+  under read traffic are those of `stale_beats` (at least four bursts
+  outstanding) and the second reset of `reset_twice` (16).
 - A job cut by a reset loses its scoreboard's errors. Every finished job's
   errors count toward the test's verdict.
 - The reset synchronizer's release is not timed across the units (design
