@@ -766,10 +766,21 @@ follows it.
 ==============
 
 A test that fails on the current design stays in its list and is named in
-``dv/tb/known_issues.list`` with a signature and a reason. The run script
-counts a failure as known only when every error line of the log holds the
-signature of a matching entry, so a new failure in the same test still fails
-the run. An entry leaves the list when its test passes.
+``dv/tb/known_issues.list`` with its bench, test, seed, signature and
+reason. ``run_tests.sh`` counts a failure as known only when all of the
+following hold:
+
+* the bench, test and test seed match an entry;
+* the test ended on its own failed verdict (``TEST <name> FAILED`` and the
+  closing ``$fatal``);
+* the log holds at least one error line, and every error line holds the
+  signature of a matching entry.
+
+The error lines are those with ``ERROR``, ``%Error``, ``%Fatal``,
+``Assertion failed`` or ``TEST FAILED`` and the runner's own wall-clock
+line, less the test's closing verdict. A crash, the wall-clock limit and the
+cycle watchdog (``+MAX_CYCLES``) therefore always fail the run, and so does a
+new failure in the same test. An entry leaves the list when its test passes.
 
 9 Not Yet Covered
 =================

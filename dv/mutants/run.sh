@@ -193,10 +193,13 @@ run_one() {
       built+="$bench "
     fi
 
+    # A listed known failure of the product is no kill, so the tests run
+    # with the known-issues list. Any other error, the watchdog included,
+    # still fails the test and kills the row.
     echo "$test $seed" > "$work/test.list"
     rm -rf "$work/logs"
     if (cd "$tree" && TEST_ARGS="$args" bash dv/scripts/run_tests.sh "$binary" "$OLDPWD/$work/test.list" \
-      "$OLDPWD/$work/logs") >> "$work/test.log" 2>&1; then
+      "$OLDPWD/$work/logs" dv/tb/known_issues.list) >> "$work/test.log" 2>&1; then
       continue
     elif grep -q "wall-clock limit" "$work"/logs/*.log; then
       outcome=timeout
@@ -314,7 +317,8 @@ if [[ -z "${MUTANT_CHECK:-}" ]]; then
       read -r test seed < <(first_test "$bench")
       echo "$test $seed" > "$root/shared_$bench.list"
       if [[ -x "$shared/$binary" ]] && (cd "$shared" && bash dv/scripts/run_tests.sh "$binary" \
-        "$OLDPWD/$root/shared_$bench.list" "$OLDPWD/$root/shared_$bench") > "$root/shared_$bench.log" 2>&1; then
+        "$OLDPWD/$root/shared_$bench.list" "$OLDPWD/$root/shared_$bench" dv/tb/known_issues.list) \
+        > "$root/shared_$bench.log" 2>&1; then
         touch "$root/shared_$bench.ok"
         echo "shared copy: $bench passes $test $seed with every switch off"
       else

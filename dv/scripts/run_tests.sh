@@ -6,11 +6,15 @@
 # that many tests at a time, and TEST_ARGS adds plusargs to every test
 # A list line is "test seed", followed by "init:N" to start the simulator's
 # random register contents from seed N rather than the test seed, and by
-# "xfail:TEXT" for a test that must exit non-zero and print TEXT. KNOWN_ISSUES lines are
-# "binary-name test signature reason", test "*" for every test of that
-# binary, "~" for a space in the signature. A failing test is counted as a
-# known issue only when every error line of its log holds the signature of a
-# matching line, so a new failure in the same test still fails the run.
+# "xfail:TEXT" for a test that must exit non-zero and print TEXT. KNOWN_ISSUES
+# lines are "binary-name test seed signature reason", with "~" for a space in
+# the signature, and the seed is the test seed of the list line whatever its
+# init seed. A failing run is counted as a known issue only when its binary,
+# test and seed match a line, it ended with its own failed verdict, and it
+# printed at least one error line, every one of which holds the signature of
+# a matching line. A new failure in the same test therefore still fails the
+# run, and so do a crash, the wall-clock limit and the cycle watchdog, whose
+# lines never match a signature.
 set -uo pipefail
 
 binary="$1"
@@ -20,14 +24,31 @@ known="${4:-}"
 limit="${TEST_TIMEOUT:-600}"
 name="$(basename "$binary")"
 
-# Succeeds when every error line of the log matches a known signature
+# Error lines of a log, less the test's closing verdict and its stop
+error_lines() {
+  local test="$1" log="$2"
+  grep -E "^ERROR|%Error|%Fatal|Assertion failed|TEST FAILED|wall-clock limit" "$log" \
+    | grep -v -e "Verilog \$stop" -e "Verilog \$finish" \
+    | grep -v -E "%Fatal: .*: test $test failed\$"
+}
+
+# Succeeds for a listed failure of this test and seed that ended on its own
+# failed verdict, with every error line holding a listed signature
 known_failure() {
-  local test="$1" log="$2" signatures
-  signatures="$(awk -v n="$name" -v t="$test" '$1 == n && ($2 == t || $2 == "*") { gsub("~", " ", $3); print $3 }' "$known")"
+  local test="$1" seed="$2" status="$3" log="$4" signatures errors
+  signatures="$(awk -v n="$name" -v t="$test" -v s="$seed" \
+    '$1 == n && $2 == t && $3 == s { gsub("~", " ", $4); print $4 }' "$known")"
   [[ -z "$signatures" ]] && return 1
-  ! grep -E "^ERROR|%Error|Assertion failed" "$log" \
-    | grep -v -e "Verilog \$stop" -e "Verilog \$finish" -e "%Fatal" \
-    | grep -v -F "$signatures" | grep -q .
+
+  # Time-out, crash or watchdog
+  [[ $status -eq 0 || $status -eq 124 ]] && return 1
+  grep -q "^TEST $test FAILED: [0-9]* errors" "$log" || return 1
+  grep -q -E "%Fatal: .*: test $test failed\$" "$log" || return 1
+
+  # Every error line holds a signature, and there is at least one
+  errors="$(error_lines "$test" "$log")"
+  [[ -z "$errors" ]] && return 1
+  ! grep -v -F "$signatures" <<< "$errors" | grep -q .
 }
 
 mkdir -p "$log_dir"
@@ -39,6 +60,7 @@ run_one() {
   local index=$1 test=$2 seed=$3 init=$4 expect=$5
   local run="${test}_${seed}${init:+_init$init}"
   local log="$log_dir/$run.log" start=$SECONDS status result took
+  rm -f "$log_dir/$run.known"
   timeout "$limit" "$binary" "+TEST=$test" "+SEED=$seed" "+verilator+seed+${init:-$seed}" \
     "+verilator+rand+reset+2" "+verilator+coverage+file+$log_dir/$run.dat" ${TEST_ARGS:-} \
     > "$log" 2>&1
@@ -57,15 +79,14 @@ run_one() {
   fi
   [[ $status -eq 124 ]] && echo "$name $test seed $seed: wall-clock limit of ${limit}s" >> "$log"
 
-  seed+="${init:+ init $init}"
-  rm -f "$log_dir/$run.known"
+  local shown="$seed${init:+ init $init}"
   if [[ $result == pass ]]; then
-    echo "PASS  $name $test $seed $took"
-  elif [[ -n "$known" ]] && known_failure "$test" "$log"; then
-    echo "KNOWN $name $test $seed $took ($log)"
+    echo "PASS  $name $test $shown $took"
+  elif [[ -n "$known" ]] && known_failure "$test" "$seed" "$status" "$log"; then
+    echo "KNOWN $name $test $shown $took ($log)"
     touch "$log_dir/$run.known"
   else
-    echo "FAIL  $name $test $seed $took ($log)"
+    echo "FAIL  $name $test $shown $took ($log)"
   fi > "$results/$index"
 }
 
