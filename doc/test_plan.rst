@@ -970,6 +970,9 @@ Row M39 alone, its copy's C++ cached        137         ``make mutants MUTANT_ID
 Row M40 alone, its copy's C++ cached        14          ``make mutants MUTANT_IDS=M40``
 Row M41 alone, its copy's C++ cached        93          ``make mutants MUTANT_IDS=M41``
 Row M42 alone, its copy's C++ cached        96          ``make mutants MUTANT_IDS=M42``
+Rows M16 and M41 in the shared copy, its    169         ``make mutants MUTANT_IDS="M16 M41"``
+RDO unit bench built without a compiler                 with ``MUTANT_JOBS=2``
+cache
 ==========================================  ==========  ==========================================
 
 The rows M38 to M42 were run on the re-timed RTL, each in a copy of its own.
@@ -977,4 +980,6 @@ Their lone runs came after the search, whose copies had left the mutated
 files in the compiler cache, so those figures hold the verilation and the
 test but no compile. In ``make mutants`` a row that shares its bench with
 another switched row runs in the shared copy instead, where it adds its test
-and its file's share of the shared build, which was not measured.
+and its file's share of the shared build, which was not measured. M16 is
+such a row on the RDO unit bench, and its test ``behind 6`` stops within a
+second on the mutated bench.
