@@ -781,10 +781,21 @@ follows it.
 ==============
 
 A test that fails on the current design stays in its list and is named in
-``dv/tb/known_issues.list`` with a signature and a reason. The run script
-counts a failure as known only when every error line of the log holds the
-signature of a matching entry, so a new failure in the same test still fails
-the run. An entry leaves the list when its test passes.
+``dv/tb/known_issues.list`` with its bench, test, seed, signature and
+reason. ``run_tests.sh`` counts a failure as known only when all of the
+following hold:
+
+* the bench, test and test seed match an entry;
+* the test ended on its own failed verdict (``TEST <name> FAILED`` and the
+  closing ``$fatal``);
+* the log holds at least one error line, and every error line holds the
+  signature of a matching entry.
+
+The error lines are those with ``ERROR``, ``%Error``, ``%Fatal``,
+``Assertion failed`` or ``TEST FAILED`` and the runner's own wall-clock
+line, less the test's closing verdict. A crash, the wall-clock limit and the
+cycle watchdog (``+MAX_CYCLES``) therefore always fail the run, and so does a
+new failure in the same test. An entry leaves the list when its test passes.
 
 9 Not Yet Covered
 =================
@@ -974,6 +985,9 @@ Row M39 alone, its copy's C++ cached        137         ``make mutants MUTANT_ID
 Row M40 alone, its copy's C++ cached        14          ``make mutants MUTANT_IDS=M40``
 Row M41 alone, its copy's C++ cached        93          ``make mutants MUTANT_IDS=M41``
 Row M42 alone, its copy's C++ cached        96          ``make mutants MUTANT_IDS=M42``
+Rows M16 and M41 in the shared copy, its    169         ``make mutants MUTANT_IDS="M16 M41"``
+RDO unit bench built without a compiler                 with ``MUTANT_JOBS=2``
+cache
 ==========================================  ==========  ==========================================
 
 The rows M38 to M42 were run on the re-timed RTL, each in a copy of its own.
@@ -981,4 +995,6 @@ Their lone runs came after the search, whose copies had left the mutated
 files in the compiler cache, so those figures hold the verilation and the
 test but no compile. In ``make mutants`` a row that shares its bench with
 another switched row runs in the shared copy instead, where it adds its test
-and its file's share of the shared build, which was not measured.
+and its file's share of the shared build, which was not measured. M16 is
+such a row on the RDO unit bench, and its test ``behind 6`` stops within a
+second on the mutated bench.
