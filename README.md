@@ -111,7 +111,7 @@ the wall time and CPU seconds of each stage and of the whole run.
 | `make test` | register header check, model self-check, model streams decoded by ffmpeg, DCT bound, predictor, RDO and pruner unit tests, top-level tests and testbench self-tests, both variants, on testbenches built once with line coverage and random initial state (`--x-assign unique --x-initial unique`), the reset tests from three initial states |
 | `make coverage` | line and branch coverage of `rtl/` over the default top-level list and the unit tests of both variants, per unit, with the exclusions of `dv/tb/coverage_exclusions.list`, and the covergroup bins |
 | `make formal` | SymbiYosys proofs that the scheduler starts a pass only from a captured reference slot, and that no luma pass starts before every neighbor block its reference set reads is committed, each with a cover run |
-| `make mutants` | the 38 deliberate one-line test bugs, applied to copies of the tree and run against each row's short test list, or its equivalence proof where the row is proved |
+| `make mutants` | the 39 deliberate one-line test bugs, applied to copies of the tree and run against each row's short test list, or its equivalence proof where the row is proved |
 | `make mutants-equiv` | the eqy proofs of the surviving rows |
 | `make test-tb-long` | longer top-level tests, `chain_random` on eight seeds, the default list from two more initial states and the throughput runs (outside CI) |
 | `make test-rdcost` | summed RD cost against the model's exhaustive search (outside CI) |
@@ -159,7 +159,7 @@ both streams and the last row starting.
 | Model streams decoded by ffmpeg's HEVC decoder equal to the model's reconstruction | all | 45 of 45 pictures, both variants | | `make model-hevc` |
 | Covergroup bins of the luma mode at each PU size, both variants merged | every bin | 140 of 140 over the default list (261 of 261 bins in all) | | `make coverage` |
 | Scheduler and commit proofs | pass | unbounded: abc pdr for the scheduler, k-induction for the commit proof | same design | `make formal` |
-| Mutants | all killed or proved, at most two waived | 32 killed, M10, M27, M30 and M33 proved equivalent with eqy, M19 and M37 waived | | `make mutants` in `.ci/run` |
+| Mutants | all killed or proved, at most two waived | 33 killed, M10, M27, M30 and M33 proved equivalent with eqy, M19 and M37 waived | | `make mutants` in `.ci/run` |
 | Whole `.ci/run`, wall time and CPU seconds, 8 cores | under 30 minutes and 8,000 CPU seconds | 1,693 s and 8,404 CPU seconds on a loaded machine: setup 27 s, lint, elab and formal 715 s (720 CPU seconds) beside test and coverage 1,178 s (5,194), mutants 489 s (2,465) | | `.ci/run` |
 | Line and branch coverage of `rtl/`, both variants merged | 90 % | 99.53 % of lines, 99.44 % of branches, 134 points excluded | | `make coverage` |
 
