@@ -160,8 +160,8 @@ both streams and the last row starting.
 | Covergroup bins of the luma mode at each PU size, both variants merged | every bin | 140 of 140 over the default list (261 of 261 bins in all) | | `make coverage` |
 | Scheduler and commit proofs | pass | unbounded: abc pdr for the scheduler, k-induction for the commit proof | same design | `make formal` |
 | Mutants | all killed or proved, at most two waived | 33 killed, M10, M27, M30 and M33 proved equivalent with eqy, M19 and M37 waived | | `make mutants` in `.ci/run` |
-| Whole `.ci/run`, wall time and CPU seconds, 8 cores | under 30 minutes and 8,000 CPU seconds | 1,693 s and 8,404 CPU seconds on a loaded machine: setup 27 s, lint, elab and formal 715 s (720 CPU seconds) beside test and coverage 1,178 s (5,194), mutants 489 s (2,465) | | `.ci/run` |
-| Line and branch coverage of `rtl/`, both variants merged | 90 % | 99.53 % of lines, 99.44 % of branches, 134 points excluded | | `make coverage` |
+| Whole `.ci/run`, wall time and CPU seconds, 8 cores | under 30 minutes and 8,000 CPU seconds | 823 s and 4,678 CPU seconds, with one synthesis run beside it: setup 28 s, lint, elab and formal 283 s (421 CPU seconds) beside test and coverage 511 s (2,972), mutants 285 s (1,259) | | `.ci/run` |
+| Line and branch coverage of `rtl/`, both variants merged | 90 % | 99.53 % of lines, 99.44 % of branches, 139 points excluded | | `make coverage` |
 
 The RD-cost row comes from the `rdcost` test, which runs 16 pictures
 through the design at the four QPs and compares the summed cost with the
@@ -321,7 +321,7 @@ suite are listed in `dv/tb/known_issues.list`, and the run counts them apart.
   review DR-15), because the whole design is not linked, and a reset
   released close to a clock edge is not simulated. The whole-design timing
   holds the unbuffered reset net's slew at the Liberty maximum of 320 ps.
-- Coverage is 99.53 % of lines and 99.44 % of branches of `rtl/` after 134 excluded points (`make coverage`), and every covergroup bin is hit. Unhit are the retire of an RMD shortlist in the cycle in which a 4×4 shortlist is done, a commit branch of the quadtree walk, and the lines and branches of constant functions of `dy_rdo_fast` and `dy_rdo_xform` that run at elaboration only. The coverage of a test that stops as a listed known issue is not counted.
+- Coverage is 99.53 % of lines and 99.44 % of branches of `rtl/` after 139 excluded points (`make coverage`), and every covergroup bin is hit. Unhit are the retire of an RMD shortlist in the cycle in which a 4×4 shortlist is done, a commit branch of the quadtree walk, and the lines and branches of constant functions of `dy_rdo_fast` and `dy_rdo_xform` that run at elaboration only. The coverage of a test that stops as a listed known issue is not counted.
 - M19 and M37 survive and are waived, the table's two waivers. M19's
   mutated bound also gathers column 16 of a 16×16 TU, which the 16-point
   transform does not read. M37 adds a register with no reader. Neither is
@@ -337,5 +337,4 @@ suite are listed in `dv/tb/known_issues.list`, and the run counts them apart.
 - `chain_nxn` and `chain_reset` run at QP 16 and below in the 8-bit variant,
   because above that fewer than half of the 8×8 CUs of their content choose
   NxN.
-- `.ci/run` on a clean clone with an empty HOME passed in 1,693 s but took 8,404 CPU seconds on this 8-core machine, over the 8,000 limit (setup 25, checks 720, test 5,194, mutants 2,465). The machine ran throughput, RD-cost, synthesis and layout runs beside it, so the figure is inflated by an unknown share, and the run was not repeated alone. Its mutant stage proved M30 again, because the load stage had changed, and the record of that proof is committed since, which is expected to save about 550 CPU seconds in the next run (the four proofs took 575 s alone). Its closing line counts the two listed `chain_nxn` runs as failed, and the run passes.
-- Release 1.0 is not made, because timing, layout and the CI time are not closed.
+- Release 1.0 is not made, because timing and layout are not closed.
