@@ -75,9 +75,12 @@ reset_check_dy_rdo_load_small = ready_o pred_re_o orig_req_valid_o t1_we_o t1_do
 reset_zero_dy_rdo_col_small   = start_i
 reset_check_dy_rdo_col_small  = ready_o t1_re_o t1_free_o coef_we_o t2_we_o t2_done_o rate_valid_o
 
-RESET_BUILD   := $(BUILD)/reset
+# With SYNTH_VARIANT=8b the check reads the run of the 8-bit configuration
+# from the folder 8b under PNR_DIR (make synth-<run> SYNTH_VARIANT=8b), or
+# the 10-bit run where the module has no Cfg parameter.
+RESET_BUILD    = $(BUILD)/reset$(if $(synth_is_8b),/8b)
 reset_module   = $(or $(synth_module_$(1)),$(1))
-reset_netlist  = $(PNR_DIR)/$(1)/results/asap7/$(call reset_module,$(1))/base/$(RESET_NETLIST)
+reset_netlist  = $(PNR_DIR)$(if $(call synth_own_8b,$(1)),/8b)/$(1)/results/asap7/$(call reset_module,$(1))/base/$(RESET_NETLIST)
 
 reset-check: $(addprefix reset-check-,$(PNR_UNITS))
 

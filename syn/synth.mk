@@ -2,9 +2,8 @@
 # synth.mk : synthesis, timing and RAM mapping check
 # =============================================================================
 
-# Variant of the whole design, and the runs of make synth in order. A unit
-# is synthesized alone under the 10-bit configuration. A run past
-# SYNTH_TIMEOUT seconds or SYNTH_MEMORY kB of virtual memory fails.
+# Variant of the whole design, and the runs of make synth in order. A run
+# past SYNTH_TIMEOUT seconds or SYNTH_MEMORY kB of virtual memory fails.
 SYNTH_VARIANT ?= 10b
 SYNTH_UNITS   ?= dy_regs dy_fetch dy_pruner dy_neighbor dy_pred dy_rdo dy_quadtree dy_sched dy_packer
 SYNTH_PARTS   ?= dy_qt_tile dy_quadtree_own dy_pred_array dy_pred_own dy_nbr_refs dy_neighbor_own \
@@ -18,7 +17,25 @@ SYNTH_JOINED  ?= dy_qt_tile_1 dy_qt_tile_2 dy_qt_tile_3 dy_nbr_slot_8 dy_nbr_slo
 SYNTH_RUNS    ?= $(SYNTH_UNITS) $(SYNTH_PARTS) $(SYNTH_JOINED) dy_imd_$(SYNTH_VARIANT)
 SYNTH_TIMEOUT ?= 2400
 SYNTH_MEMORY  ?= 12000000
-SYNTH_SUMMARY := $(BUILD)/synth/summary.txt
+SYNTH_DIR      = $(BUILD)/synth$(if $(filter 8b,$(SYNTH_VARIANT)),/8b)
+SYNTH_SUMMARY  = $(SYNTH_DIR)/summary.txt
+
+# Variant of a run
+# A module elaborates its Cfg default, the 10-bit configuration, so a run of
+# the 8-bit variant passes SYNTH_CFG_8b to every module that declares Cfg and
+# writes to $(BUILD)/synth/8b. A module without Cfg elaborates the same in
+# both variants, and its 10-bit run stands for the 8-bit one.
+SYNTH_CFG_8b    = Cfg dy_pkg::DyCfg8bit
+synth_module    = $(or $(synth_module_$(1)),$(1))
+synth_file      = $(shell find rtl -name $(call synth_module,$(1)).sv)
+synth_has_cfg   = $(if $(call synth_file,$(1)),$(shell grep -Eq 'parameter +([A-Za-z_:]+ +)*Cfg *=' \
+                    $(call synth_file,$(1)) && echo 1))
+synth_top       = $(filter dy_imd_%,$(call synth_module,$(1)))
+synth_is_8b     = $(filter 8b,$(SYNTH_VARIANT))
+synth_own_8b    = $(and $(synth_is_8b),$(or $(call synth_top,$(1)),$(call synth_has_cfg,$(1))))
+synth_shared_8b = $(and $(synth_is_8b),$(if $(call synth_own_8b,$(1)),,1))
+synth_dir_of    = $(BUILD)/synth$(if $(call synth_own_8b,$(1)),/8b)
+synth_params_of = $(strip $(synth_params_$(1)) $(if $(and $(synth_is_8b),$(call synth_has_cfg,$(1))),$(SYNTH_CFG_8b)))
 
 # Runs that differ from a module with its defaults, flat: the module, its top
 # parameters, hierarchical synthesis and the instance path of the units
@@ -148,29 +165,38 @@ synth_memory_bits_dy_imd_10b     = 4864
 synth:
 	@mkdir -p $(dir $(SYNTH_SUMMARY))
 	@for run in $(SYNTH_RUNS); do $(MAKE) --no-print-directory synth-$$run; done; \
-	  for run in $(SYNTH_RUNS); do \
-	    cat $(BUILD)/synth/$$run/summary.txt 2>/dev/null || printf '%-24s FAILED  no summary\n' $$run; \
-	  done > $(SYNTH_SUMMARY); \
+	  { $(foreach run,$(SYNTH_RUNS),\
+	    $(if $(call synth_shared_8b,$(run)),printf '%-24s 10-bit run, no Cfg parameter\n' $(run);) \
+	    cat $(call synth_dir_of,$(run))/$(run)/summary.txt 2>/dev/null || \
+	      printf '%-24s FAILED  no summary\n' $(run);) } > $(SYNTH_SUMMARY); \
 	  echo "Summary in $(SYNTH_SUMMARY)"; cat $(SYNTH_SUMMARY); \
 	  ! grep -q "FAILED\|VIOLATED" $(SYNTH_SUMMARY)
 
 synth-%:
 	@test -n "$(FLOW_HOME)" || { printf '%-24s FAILED  FLOW_HOME is not set\n' $*; exit 1; }
-	SYNTH_VARIANT=$(SYNTH_VARIANT) SYNTH_TIMEOUT=$(SYNTH_TIMEOUT) SYNTH_MEMORY=$(SYNTH_MEMORY) \
-	SYNTH_PARAMS="$(synth_params_$*)" SYNTH_HIER=$(or $(synth_hier_$*),0) \
-	SYNTH_MEMORY_BITS=$(synth_memory_bits_$*) SYNTH_BLACKBOX_LIST="$(synth_blackboxes_$*)" \
-	  bash syn/synth_run.sh $* $(or $(synth_module_$*),$*) $(synth_scope_$*)
+	$(if $(call synth_shared_8b,$*),$(call synth_shared_recipe,$*),$(call synth_run_recipe,$*))
+
+synth_run_recipe = SYNTH_VARIANT=$(SYNTH_VARIANT) SYNTH_DIR=$(SYNTH_DIR) SYNTH_TIMEOUT=$(SYNTH_TIMEOUT) \
+  SYNTH_MEMORY=$(SYNTH_MEMORY) SYNTH_PARAMS="$(call synth_params_of,$(1))" SYNTH_HIER=$(or $(synth_hier_$(1)),0) \
+  SYNTH_MEMORY_BITS=$(synth_memory_bits_$(1)) SYNTH_BLACKBOX_LIST="$(synth_blackboxes_$(1))" \
+  bash syn/synth_run.sh $(1) $(call synth_module,$(1)) $(synth_scope_$(1))
+synth_shared_recipe = @echo "synth-$(1): $(call synth_module,$(1)) has no Cfg parameter, so the 10-bit run stands for the 8-bit one"; \
+  test -s $(BUILD)/synth/$(1)/summary.txt || { echo "synth-$(1): FAILED, no 10-bit run, make synth-$(1) first"; exit 1; }; \
+  cat $(BUILD)/synth/$(1)/summary.txt
 
 # The slang front end ignores a top parameter that the module does not
 # declare, so a renamed parameter would silently synthesize the default.
 # make synth-check fails on a run whose module, parameter or black box is
-# not declared in rtl/.
+# not declared in rtl/, and lists the runs whose module has no Cfg, which
+# are the same in both variants.
 synth-check:
 	@status=0; \
 	$(foreach run,$(SYNTH_RUNS),\
 	  module=$(or $(synth_module_$(run)),$(run)); file=$$(find rtl -name $$module.sv); \
 	  if [ -z "$$file" ]; then echo "synth-check: $(run): no module $$module"; status=1; else \
-	    set -- $(synth_params_$(run)); while [ $$# -gt 0 ]; do \
+	    $(if $(or $(call synth_top,$(run)),$(call synth_has_cfg,$(run))),,\
+	      echo "synth-check: $(run): $$module has no Cfg parameter, so its 8-bit run is its 10-bit run";) \
+	    set -- $(call synth_params_of,$(run)); while [ $$# -gt 0 ]; do \
 	      grep -Eq "parameter +([A-Za-z_:]+ +)*$$1 *=" $$file || \
 	        { echo "synth-check: $(run): $$module has no parameter $$1"; status=1; }; \
 	      shift 2; \
@@ -267,8 +293,12 @@ sta_top_joins   = $(foreach unit,$(STA_TOP_LINKED),$(if $(filter $(unit)_parts,$
 
 .PHONY: sta-top
 
+# The link and the joins read the runs of the 10-bit variant only. A unit
+# run of the 8-bit variant lies in $(BUILD)/synth/8b, so an 8-bit link would
+# otherwise join 10-bit units under the 8-bit top.
 sta-top:
 	@test -n "$(FLOW_HOME)" || { echo "sta-top: FLOW_HOME is not set"; exit 1; }
+	@test "$(SYNTH_VARIANT)" = 10b || { echo "sta-top: FAILED, only the 10-bit variant is linked"; exit 1; }
 	$(if $(strip $(sta_top_joins)),$(MAKE) --no-print-directory $(strip $(sta_top_joins)))
 	@$(foreach unit,$(STA_TOP_LINKED),test -s $(call sta_top_netlist,$(unit)) || \
 	  { echo "sta-top: FAILED, no netlist of $(unit)"; exit 1; };) true

@@ -6,12 +6,13 @@
 # Usage: synth_run.sh RUN MODULE SCOPE, from the repository root. RUN names
 # the work folder, MODULE is synthesized with SYNTH_PARAMS as its top
 # parameters, and SCOPE is the instance path of the units in the netlist.
+# SYNTH_DIR is the folder of the variant's runs.
 set -u -o pipefail
 
 run=$1
 module=$2
 scope=${3:-}
-dir=$PWD/build/synth/$run
+dir=$PWD/${SYNTH_DIR:-build/synth}/$run
 results=$dir/results/asap7/$module/base
 summary=$dir/summary.txt
 
@@ -50,6 +51,7 @@ fail() {
 
 rm -rf "$dir"
 mkdir -p "$dir"
+echo "Top parameters of $module: ${SYNTH_PARAMS:-none}" > "$dir/flow.log"
 
 # Yosys worker threads overflow their stacks in opt_clean on this design, so
 # Yosys runs on one thread with a 1 GB stack. The virtual memory limit keeps
@@ -59,7 +61,7 @@ mkdir -p "$dir"
   ulimit -v "$memory_kb"
   YOSYS_MAX_THREADS=1 /usr/bin/time -v -o "$dir/time.txt" \
     timeout "$timeout_s" make "${flow_args[@]}" "$target"
-) > "$dir/flow.log" 2>&1
+) >> "$dir/flow.log" 2>&1
 status=$?
 
 seconds=$(awk -F': ' '/Elapsed \(wall clock\)/ { n = split($2, t, ":"); s = 0;
