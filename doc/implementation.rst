@@ -38,15 +38,35 @@ reset pins and at the port gating of the top. Both are timed in layout.
 2 Synthesis
 ===========
 
-``make synth`` runs the flow's synthesis of every unit alone under the
-10-bit configuration and times the netlist at the slow corner with
-``syn/sta.tcl``. Each run has a limit of 2,400 s and 12 GB of virtual
+``make synth`` runs the flow's synthesis of every unit alone and times the
+netlist at the slow corner with ``syn/sta.tcl``. Each run has a limit of 2,400 s and 12 GB of virtual
 memory, and a run that reaches either fails. ``make synth-<run>`` runs one,
 and ``SYNTH_TIMEOUT`` and ``SYNTH_MEMORY`` raise the limits. The part runs
 of sections 6.1 and 6.5 used 2,400 s to 5,400 s and 11 to 12 GB. Yosys runs with a 1 GB
 stack, so a virtual-memory limit of a few GB stops the slang front end when
 it starts its threads ("Resource temporarily unavailable"), whatever the
 size of the unit.
+
+Every unit and part elaborates the default of its ``Cfg`` parameter, the
+10-bit configuration ``DyCfg10bit`` of ``dy_pkg``. ``SYNTH_VARIANT`` selects
+the configuration of a run, as given in the following table. The top
+parameters of each run are written on the first line of its ``flow.log``.
+
+==================  ======================  ===========================  ==========================
+``SYNTH_VARIANT``   File list               Top parameters added         Run folder
+==================  ======================  ===========================  ==========================
+``10b`` (default)   ``rtl/dy_imd_10b.f``    none                         ``build/synth/<run>``
+``8b``              ``rtl/dy_imd_8b.f``     ``Cfg=dy_pkg::DyCfg8bit``    ``build/synth/8b/<run>``
+==================  ======================  ===========================  ==========================
+
+The two file lists differ only in the variant top, so the 8-bit configuration
+of a unit is set by ``Cfg`` alone. A module without ``Cfg`` (``dy_sched``,
+``dy_rdo_xform``, ``dy_rdo_rate`` and ``dy_nbr_slot``) elaborates the same in
+both configurations. Its 8-bit run is therefore not made, and
+``make synth-<run> SYNTH_VARIANT=8b`` prints the summary of the 10-bit run
+instead, or fails if there is none. ``make synth-check`` lists these runs.
+``make synth SYNTH_VARIANT=8b`` writes its summary to
+``build/synth/8b/summary.txt``.
 
 A part run with black boxes (``synth_blackboxes_<run>``) stops at the
 netlist, because the flow's database step needs a LEF view of every black
@@ -123,7 +143,9 @@ top's own logic (the reset synchronizer and the port gating) with every
 unit as a black box under the unit's module name (``syn/top_own.tcl``).
 OpenSTA then reads the Liberty files, the top's netlist and each unit's
 netlist, links ``dy_imd_10b`` hierarchically, reads the constraints and
-writes the report (``syn/sta_top.tcl``).
+writes the report (``syn/sta_top.tcl``). The link and the joins read the
+runs of the 10-bit configuration only, so ``make sta-top`` fails with
+``SYNTH_VARIANT=8b``.
 
 3.1 Units joined from parts
 ---------------------------
@@ -248,7 +270,10 @@ control inputs (valid, start, ready and the like) are held low, and reset is
 asserted for eight cycles. Every listed control output must then be 0 or 1
 on each of the 32 cycles after reset. ``PNR_DIR`` names the folder of the
 flow runs (``build/pnr`` by default, ``build/synth`` for synthesis runs),
-and a part run is found under the name of its module. ``syn/reset_ports.py``
+and a part run is found under the name of its module. With
+``SYNTH_VARIANT=8b`` the check reads the 8-bit run from the folder ``8b``
+under ``PNR_DIR``, or the 10-bit run where the module has no ``Cfg``
+(section 2). ``syn/reset_ports.py``
 writes the port hookup of the netlist for ``syn/tb/dy_reset_check_tb.sv``,
 and the lists of control ports are in ``syn/pnr.mk``. A part run with black
 boxes cannot be loaded, and the reference slot of the neighbor manager has
@@ -434,6 +459,26 @@ Run                      Control bits    Result  Icarus peak (MB)
 ``dy_rdo_load_small``    6               pass    555
 ``dy_rdo_quant``         2               pass    684
 ``dy_rdo_col_small``     7               pass    1,748
+=======================  ==============  ======  ===================
+
+The following table gives the same check on the netlists of the 8-bit
+configuration, ``make reset-check-<run> PNR_DIR=build/synth
+SYNTH_VARIANT=8b``, all made on this tree (section 6.7). The scheduler has
+no ``Cfg`` parameter, so its check reads the 10-bit netlist. The load stage
+has one control bit more than the figure above, which came from a netlist
+outside this tree.
+
+=======================  ==============  ======  ===================
+Run                      Control bits    Result  Icarus peak (MB)
+=======================  ==============  ======  ===================
+``dy_sched``             21              pass    47
+``dy_regs``              3,100           pass    284
+``dy_packer``            34              pass    288
+``dy_fetch``             20              pass    640
+``dy_pruner``            5               pass    1,068
+``dy_rdo_load_small``    7               pass    518
+``dy_rdo_quant``         2               pass    571
+``dy_rdo_col_small``     7               pass    2,052
 =======================  ==============  ======  ===================
 
 The part runs ``dy_qt_tile`` and ``dy_rdo_fast`` (168,143 and 180,260
@@ -650,6 +695,94 @@ through the lane's response select into the result register of
 not been measured. Registering the final cost in the stage would remove the
 question. The paths from the quadtree's commit and open requests into the
 neighbor manager are given in section 6.4.
+
+6.7 Synthesis of the 8-bit configuration
+----------------------------------------
+
+The following table gives the runs of sections 6.1 and 6.5 under the 8-bit
+configuration, each made with ``make synth-<run> SYNTH_VARIANT=8b`` on this
+tree, with the same constraints, limits and flow settings, slow corner,
+data pins only, before placement. The column 10-bit repeats the worst slack
+of sections 6.1 and 6.5. The fetch's ``prune_wr_data_o`` and the pruner's
+``wr_data_i`` have 256 bits in these netlists against 320 in the 10-bit
+ones, which shows that ``Cfg`` was taken.
+
+==========================  =========  ==========  ========  ======  ===========  ===========  ======================================
+Run                         Cells      Area (µm²)  Flops     Macros  WNS (ps)     10-bit (ps)  Worst path
+==========================  =========  ==========  ========  ======  ===========  ===========  ======================================
+``dy_regs``                 18,425     2,479       3,202     0       +544.5       +505.6
+``dy_sched``                2,199      258         125       0       +134.1       +134.1       10-bit run, no ``Cfg``
+``dy_packer``               23,515     3,753       3,947     7       +432.0       +507.9       ``u_rec`` queue pointer to the
+                                                                                               ``region_rd_o`` port
+``dy_fetch``                57,594     36,062      8,176     32      +72.1        +171.5       ``geom_i``, from a register of
+                                                                                               ``dy_regs``, to ``u_ar.luma_ctu_q``
+``dy_pruner``               107,375    17,455      13,686    5       +583.8       +532.7       ``u_hist.delta_smp_q`` to the 8×8
+                                                                                               accumulators
+``dy_rdo_own``              1,158      413         1,127     0       +1,065.5     +1,065.5
+``dy_rdo_xform_fwd8``       42,405     6,634       7,640     0       +841.0       +841.0       10-bit run, no ``Cfg``
+``dy_rdo_xform_inv8``       42,894     6,695       7,730     0       +788.8       +788.8       10-bit run, no ``Cfg``
+``dy_rdo_quant``            50,929     6,437       3,440     0       +345.1                    ``ctrl_q`` to the ``low_q`` product
+                                                                                               register
+``dy_rdo_load_small``       40,422     6,260       7,627     0       +618.9       +614.6       ``side_log2n_q`` to the
+                                                                                               ``side_wdata_o`` port
+``dy_rdo_out_small``        61,429     9,641       12,081    0       −118.5       −112.4       ``job_i`` to ``ready_o``, port to
+                                                                                               port, −97.3 from ``rsp_entry`` to
+                                                                                               ``rsp_o``, register to register
+                                                                                               +418.6
+``dy_nbr_slot_8``           1,669      179         170       0       +1,043.5     +1,043.5     10-bit runs, no ``Cfg``
+``dy_nbr_slot_16``          2,024      264         330       0       +1,038.3     +1,038.3
+``dy_nbr_slot_32``          2,736      417         650       0       +1,025.0     +1,025.0
+``dy_nbr_slot_64``          4,157      720         1,290     0       +1,019.0     +1,019.0
+``dy_rdo_col_small``        178,581    24,841      22,005    0       +260.5       +263.6       quantizer level to product register,
+                                                                                               hierarchical run
+``dy_pred_array``           132,382    15,483      5,720     0       +109.7       +12.6        ``dc_value_i``, from ``s_beat_q``, to
+                                                                                               the lanes' ``sample_o`` registers,
+                                                                                               ``quad_i`` to ``shift_q`` +146.4
+``dy_pred_own``             139,582    19,320      21,283    0       −22.8        +6.2         ``ref_rsp_i``, from the neighbor
+                                                                                               manager's ``ref_q``, to ``x_beat_q``,
+                                                                                               register to register +273.5
+``dy_quadtree_own``         22,197     2,455       1,746     0       +263.0       +263.0       descriptor port to ``lead_rows_q``
+==========================  =========  ==========  ========  ======  ===========  ===========  ======================================
+
+The rows of ``dy_sched``, the 8-point transforms and the reference slots
+repeat the 10-bit runs of sections 6.1 and 6.5, because their modules have
+no ``Cfg`` parameter (section 2). Of these only the scheduler's run was
+repeated on this tree, with the same result. The quantizer has no 10-bit row
+in section 6.5, because it is timed there inside the column stage. The
+own-logic runs of the RDO datapath and the quadtree elaborate no logic that
+depends on ``Cfg``, and their figures equal the 10-bit ones.
+
+A 10-bit run of ``dy_regs`` on this tree gives 18,287 cells, 2,469 µm²,
+3,202 flops and +428.1 ps, so the ``dy_regs`` figures of section 6.1 predate
+the last change of the register file. A 10-bit run of ``dy_packer`` on this
+tree gives the figures of section 6.1.
+
+Two runs miss timing against the port delays of their part run. The output
+stage of the small lane has −118.5 ps from ``job_i`` to ``ready_o``, a path
+from port to port that has 696 ps between the two port delays, and −97.3 ps
+from its ``rsp_entry`` register to the ``rsp_o`` port (section 6.6). Its 46
+failing endpoints add up to −4,090.3 ps. The predictor's own logic has
+−22.8 ps at ``ref_rsp_i``, which is driven by the neighbor manager's
+``ref_q`` register. The 10-bit path from that register has +426.9 ps in the
+link of section 6.4, but no link of the 8-bit configuration has been made.
+The fetch's ``geom_i`` (+72.1 ps, driven by a register of ``dy_regs``) and
+the prediction array's ``dc_value_i`` (+109.7 ps, driven by the predictor's
+``s_beat_q`` register) are below the margin of +174 ps.
+
+The following runs of the 8-bit configuration were not made. The whole
+runs of ``dy_neighbor``, ``dy_pred``, ``dy_quadtree`` and ``dy_rdo``, the
+neighbor manager's reference logic (``dy_nbr_refs``), the large lane's
+stages, the two lanes' own logic and each lane whole were not started,
+because none of them finished at 10 bits on this tree or was repeated there
+(sections 6.1 and 6.5). The 32-point transforms and the rate unit have no
+``Cfg`` parameter, so their 8-bit runs are the 10-bit ones, which have no
+figure on this tree (section 6.5). Quadtree tiles 1 to 3 and the variant
+top ``dy_imd_8b`` were not run. ``dy_qt_tile``, ``dy_rdo_fast`` and
+``dy_neighbor_own`` have no 8-bit figure yet.
+
+``make sta-top`` links the 10-bit configuration only (section 3), and
+``make test-netlist`` builds the 10-bit top (section 5.2), so neither has
+been made for the 8-bit variant.
 
 7 Area
 ======
