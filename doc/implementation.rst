@@ -742,6 +742,9 @@ Run                         Cells      Area (µm²)  Flops     Macros  WNS (ps) 
                                                                                                manager's ``ref_q``, to ``x_beat_q``,
                                                                                                register to register +273.5
 ``dy_quadtree_own``         22,197     2,455       1,746     0       +263.0       +263.0       descriptor port to ``lead_rows_q``
+``dy_qt_tile``              241,112    38,893      39,824    24      +56.2        +96.5        ``weights_i``, from ``weights_q`` of
+                                                                                               ``dy_quadtree``, ``rdo_data_i`` +92.9,
+                                                                                               ``thresh_i`` +178.8
 ==========================  =========  ==========  ========  ======  ===========  ===========  ======================================
 
 The rows of ``dy_sched``, the 8-point transforms and the reference slots
@@ -765,9 +768,17 @@ failing endpoints add up to −4,090.3 ps. The predictor's own logic has
 −22.8 ps at ``ref_rsp_i``, which is driven by the neighbor manager's
 ``ref_q`` register. The 10-bit path from that register has +426.9 ps in the
 link of section 6.4, but no link of the 8-bit configuration has been made.
-The fetch's ``geom_i`` (+72.1 ps, driven by a register of ``dy_regs``) and
-the prediction array's ``dc_value_i`` (+109.7 ps, driven by the predictor's
-``s_beat_q`` register) are below the margin of +174 ps.
+Below the margin of +174 ps are the fetch's ``geom_i`` (+72.1 ps, driven
+by a register of ``dy_regs``), the prediction array's ``dc_value_i``
+(+109.7 ps, driven by the predictor's ``s_beat_q`` register), and the
+quadtree tile's ``weights_i`` (+56.2 ps) and ``rdo_data_i`` (+92.9 ps, from
+the result register ``data_o`` of ``dy_rdo``). Each is an input port whose
+driver is a register of the neighbouring unit.
+
+With one RDO candidate the quadtree tile's reconstruction stores have half
+their 10-bit depth. The RAM wrapper builds a store of 4,096 bits or less
+from flops, so the 8-bit tile has 18 macros fewer, 14,521 flops more and
+about 72,000 cells more than the 10-bit one.
 
 The following runs of the 8-bit configuration were not made. The whole
 runs of ``dy_neighbor``, ``dy_pred``, ``dy_quadtree`` and ``dy_rdo``, the
@@ -777,8 +788,8 @@ because none of them finished at 10 bits on this tree or was repeated there
 (sections 6.1 and 6.5). The 32-point transforms and the rate unit have no
 ``Cfg`` parameter, so their 8-bit runs are the 10-bit ones, which have no
 figure on this tree (section 6.5). Quadtree tiles 1 to 3 and the variant
-top ``dy_imd_8b`` were not run. ``dy_qt_tile``, ``dy_rdo_fast`` and
-``dy_neighbor_own`` have no 8-bit figure yet.
+top ``dy_imd_8b`` were not run. ``dy_rdo_fast`` and ``dy_neighbor_own``
+have no 8-bit figure yet.
 
 ``make sta-top`` links the 10-bit configuration only (section 3), and
 ``make test-netlist`` builds the 10-bit top (section 5.2), so neither has
