@@ -696,6 +696,11 @@ not been measured. Registering the final cost in the stage would remove the
 question. The paths from the quadtree's commit and open requests into the
 neighbor manager are given in section 6.4.
 
+The 8-bit configuration has no whole-design link, and the runs that it
+misses or did not make are given in section 6.7. Its small lane's output
+stage has −118.5 ps on a path from ``job_i`` to ``ready_o`` against the
+port delays, and the predictor's own logic −22.8 ps at ``ref_rsp_i``.
+
 6.7 Synthesis of the 8-bit configuration
 ----------------------------------------
 
