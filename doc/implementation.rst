@@ -750,6 +750,8 @@ Run                         Cells      Area (µm²)  Flops     Macros  WNS (ps) 
 ``dy_qt_tile``              241,112    38,893      39,824    24      +56.2        +96.5        ``weights_i``, from ``weights_q`` of
                                                                                                ``dy_quadtree``, ``rdo_data_i`` +92.9,
                                                                                                ``thresh_i`` +178.8
+``dy_rdo_fast``             161,862    20,304      7,368     0       +262.0       +177.2       ``dequant_q`` to the inverse column
+                                                                                               transform, hierarchical run
 ==========================  =========  ==========  ========  ======  ===========  ===========  ======================================
 
 The rows of ``dy_sched``, the 8-point transforms and the reference slots
@@ -793,8 +795,8 @@ because none of them finished at 10 bits on this tree or was repeated there
 (sections 6.1 and 6.5). The 32-point transforms and the rate unit have no
 ``Cfg`` parameter, so their 8-bit runs are the 10-bit ones, which have no
 figure on this tree (section 6.5). Quadtree tiles 1 to 3 and the variant
-top ``dy_imd_8b`` were not run. ``dy_rdo_fast`` and ``dy_neighbor_own``
-have no 8-bit figure yet.
+top ``dy_imd_8b`` were not run. ``dy_neighbor_own`` has no 8-bit figure
+yet.
 
 ``make sta-top`` links the 10-bit configuration only (section 3), and
 ``make test-netlist`` builds the 10-bit top (section 5.2), so neither has
