@@ -707,8 +707,10 @@ port delays, and the predictor's own logic −22.8 ps at ``ref_rsp_i``.
 The following table gives the runs of sections 6.1 and 6.5 under the 8-bit
 configuration, each made with ``make synth-<run> SYNTH_VARIANT=8b`` on this
 tree, with the same constraints, limits and flow settings, slow corner,
-data pins only, before placement. The column 10-bit repeats the worst slack
-of sections 6.1 and 6.5. The fetch's ``prune_wr_data_o`` and the pruner's
+data pins only, before placement. ``dy_rdo_fast`` and ``dy_neighbor_own``
+ran under a 5,400 s limit (``SYNTH_TIMEOUT=5400``), and the fast path took
+630 s. The other runs took 23 s to 451 s, at peaks of 0.2 to 0.9 GB. The column 10-bit repeats the worst slack of sections 6.1
+and 6.5. The fetch's ``prune_wr_data_o`` and the pruner's
 ``wr_data_i`` have 256 bits in these netlists against 320 in the 10-bit
 ones, which shows that ``Cfg`` was taken.
 
@@ -782,8 +784,8 @@ quadtree tile's ``weights_i`` (+56.2 ps) and ``rdo_data_i`` (+92.9 ps, from
 the result register ``data_o`` of ``dy_rdo``). Each is an input port whose
 driver is a register of the neighbouring unit.
 
-With one RDO candidate the quadtree tile's reconstruction stores have half
-their 10-bit depth. The RAM wrapper builds a store of 4,096 bits or less
+With one RDO candidate the quadtree tile's held reconstruction stores have
+half their 10-bit depth. The RAM wrapper builds a store of 4,096 bits or less
 from flops, so the 8-bit tile has 18 macros fewer, 14,521 flops more and
 about 72,000 cells more than the 10-bit one.
 
