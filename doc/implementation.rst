@@ -708,8 +708,9 @@ The following table gives the runs of sections 6.1 and 6.5 under the 8-bit
 configuration, each made with ``make synth-<run> SYNTH_VARIANT=8b`` on this
 tree, with the same constraints, limits and flow settings, slow corner,
 data pins only, before placement. ``dy_rdo_fast`` and ``dy_neighbor_own``
-ran under a 5,400 s limit (``SYNTH_TIMEOUT=5400``), and the fast path took
-630 s. The other runs took 23 s to 451 s, at peaks of 0.2 to 0.9 GB. The column 10-bit repeats the worst slack of sections 6.1
+ran under a 5,400 s limit (``SYNTH_TIMEOUT=5400``) and took 630 s and
+625 s, at peaks of 0.7 and 1.7 GB. The other runs took 23 s to 451 s, at
+peaks of 0.2 to 0.9 GB. Both would have finished under the default limit. The column 10-bit repeats the worst slack of sections 6.1
 and 6.5. The fetch's ``prune_wr_data_o`` and the pruner's
 ``wr_data_i`` have 256 bits in these netlists against 320 in the 10-bit
 ones, which shows that ``Cfg`` was taken.
@@ -736,6 +737,9 @@ Run                         Cells      Area (µm²)  Flops     Macros  WNS (ps) 
                                                                                                port, −97.3 from ``rsp_entry`` to
                                                                                                ``rsp_o``, register to register
                                                                                                +418.6
+``dy_neighbor_own``         274,239    36,145      27,084    16      +279.3       +305.6       ``geom_i``, from a register of
+                                                                                               ``dy_regs``, to the line RAMs' read
+                                                                                               enables
 ``dy_nbr_slot_8``           1,669      179         170       0       +1,043.5     +1,043.5     10-bit runs, no ``Cfg``
 ``dy_nbr_slot_16``          2,024      264         330       0       +1,038.3     +1,038.3
 ``dy_nbr_slot_32``          2,736      417         650       0       +1,025.0     +1,025.0
@@ -797,8 +801,7 @@ because none of them finished at 10 bits on this tree or was repeated there
 (sections 6.1 and 6.5). The 32-point transforms and the rate unit have no
 ``Cfg`` parameter, so their 8-bit runs are the 10-bit ones, which have no
 figure on this tree (section 6.5). Quadtree tiles 1 to 3 and the variant
-top ``dy_imd_8b`` were not run. ``dy_neighbor_own`` has no 8-bit figure
-yet.
+top ``dy_imd_8b`` were not run.
 
 ``make sta-top`` links the 10-bit configuration only (section 3), and
 ``make test-netlist`` builds the 10-bit top (section 5.2), so neither has
