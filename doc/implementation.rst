@@ -776,7 +776,11 @@ tree gives the figures of section 6.1.
 Two runs miss timing against the port delays of their part run. The output
 stage of the small lane has −118.5 ps from ``job_i`` to ``ready_o``, a path
 from port to port that has 696 ps between the two port delays, and −97.3 ps
-from its ``rsp_entry`` register to the ``rsp_o`` port (section 6.6). Its 46
+from its ``rsp_entry`` register to the ``rsp_o`` port (section 6.6). The
+path from ``job_i`` to ``ready_o`` has +147.3 ps in the 10-bit netlist of
+``make synth-dy_rdo_out_small`` on this tree, reported by OpenSTA
+(``report_checks`` from ``job_i`` to ``ready_o``) with the same libraries
+and constraints. Its 46
 failing endpoints add up to −4,090.3 ps. The predictor's own logic has
 −22.8 ps at ``ref_rsp_i``, which is driven by the neighbor manager's
 ``ref_q`` register. The 10-bit path from that register has +426.9 ps in the
@@ -788,10 +792,12 @@ quadtree tile's ``weights_i`` (+56.2 ps) and ``rdo_data_i`` (+92.9 ps, from
 the result register ``data_o`` of ``dy_rdo``). Each is an input port whose
 driver is a register of the neighbouring unit.
 
-With one RDO candidate the quadtree tile's held reconstruction stores have
-half their 10-bit depth. The RAM wrapper builds a store of 4,096 bits or less
-from flops, so the 8-bit tile has 18 macros fewer, 14,521 flops more and
-about 72,000 cells more than the 10-bit one.
+With one RDO candidate the held reconstruction and coefficient stores of
+the quadtree tile (``u_store``) have half their 10-bit depth. The RAM
+wrapper builds a store of 4,096 bits or less from flops, so in the 8-bit
+tile the eight held reconstruction banks and ten of the 18 macros of the
+held coefficient stores are flops. The tile then has 14,521 flops and about
+72,000 cells more than the 10-bit one.
 
 The following runs of the 8-bit configuration were not made. The whole
 runs of ``dy_neighbor``, ``dy_pred``, ``dy_quadtree`` and ``dy_rdo``, the
