@@ -795,9 +795,9 @@ driver is a register of the neighbouring unit.
 With one RDO candidate the held reconstruction and coefficient stores of
 the quadtree tile (``u_store``) have half their 10-bit depth. The RAM
 wrapper builds a store of 4,096 bits or less from flops, so in the 8-bit
-tile the eight held reconstruction banks and ten of the 18 macros of the
-held coefficient stores are flops. The tile then has 14,521 flops and about
-72,000 cells more than the 10-bit one.
+tile the eight held reconstruction banks are flops instead of eight macros,
+and the held coefficient stores take 8 macros instead of 18. The tile then
+has 14,521 flops and about 72,000 cells more than the 10-bit one.
 
 The following runs of the 8-bit configuration were not made. The whole
 runs of ``dy_neighbor``, ``dy_pred``, ``dy_quadtree`` and ``dy_rdo``, the
