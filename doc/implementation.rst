@@ -770,8 +770,10 @@ depends on ``Cfg``, and their figures equal the 10-bit ones.
 
 A 10-bit run of ``dy_regs`` on this tree gives 18,287 cells, 2,469 µm²,
 3,202 flops and +428.1 ps, so the ``dy_regs`` figures of section 6.1 predate
-the last change of the register file. A 10-bit run of ``dy_packer`` on this
-tree gives the figures of section 6.1.
+the last change of the register file. The 10-bit runs of ``dy_packer``,
+``dy_fetch``, ``dy_pruner``, ``dy_pred_array``, ``dy_pred_own``,
+``dy_qt_tile`` and ``dy_rdo_out_small`` were repeated on this tree and give
+the figures of sections 6.1 and 6.5.
 
 Two runs miss timing against the port delays of their part run. The output
 stage of the small lane has −118.5 ps from ``job_i`` to ``ready_o``, a path
