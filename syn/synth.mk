@@ -166,7 +166,7 @@ synth:
 	@mkdir -p $(dir $(SYNTH_SUMMARY))
 	@for run in $(SYNTH_RUNS); do $(MAKE) --no-print-directory synth-$$run; done; \
 	  { $(foreach run,$(SYNTH_RUNS),\
-	    $(if $(call synth_shared_8b,$(run)),printf '%-24s 10-bit run, no Cfg parameter\n' $(run);) \
+	    $(if $(call synth_shared_8b,$(run)),printf '%-24s the 10-bit run (no Cfg parameter)\n' $(run);) \
 	    cat $(call synth_dir_of,$(run))/$(run)/summary.txt 2>/dev/null || \
 	      printf '%-24s FAILED  no summary\n' $(run);) } > $(SYNTH_SUMMARY); \
 	  echo "Summary in $(SYNTH_SUMMARY)"; cat $(SYNTH_SUMMARY); \
