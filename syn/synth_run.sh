@@ -12,7 +12,8 @@ set -u -o pipefail
 run=$1
 module=$2
 scope=${3:-}
-dir=$PWD/${SYNTH_DIR:-build/synth}/$run
+dir=${SYNTH_DIR:-build/synth}/$run
+[[ $dir = /* ]] || dir=$PWD/$dir
 results=$dir/results/asap7/$module/base
 summary=$dir/summary.txt
 
