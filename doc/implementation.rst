@@ -479,7 +479,12 @@ Run                      Control bits    Result  Icarus peak (MB)
 ``dy_rdo_load_small``    7               pass    518
 ``dy_rdo_quant``         2               pass    571
 ``dy_rdo_col_small``     7               pass    2,052
+``dy_rdo_fast``          5               pass    1,727
+``dy_qt_tile``           13              pass    2,444
 =======================  ==============  ======  ===================
+
+The 8-bit netlists of the 4×4 fast path and the quadtree tile were checked
+while the machine had memory to spare. Their 10-bit netlists were not.
 
 The part runs ``dy_qt_tile`` and ``dy_rdo_fast`` (168,143 and 180,260
 cells) were not checked, because Icarus would need about 2 GB for each,
