@@ -461,6 +461,11 @@ Run                      Control bits    Result  Icarus peak (MB)
 ``dy_rdo_col_small``     7               pass    1,748
 =======================  ==============  ======  ===================
 
+The part runs ``dy_qt_tile`` and ``dy_rdo_fast`` (168,143 and 180,260
+cells) were not checked, because Icarus would need about 2 GB for each,
+from the figures above, which was not available beside the netlist test.
+The own-logic runs with black boxes cannot be loaded (section 5.1).
+
 The following table gives the same check on the netlists of the 8-bit
 configuration, ``make reset-check-<run> PNR_DIR=build/synth
 SYNTH_VARIANT=8b``, all made on this tree (section 6.7). The scheduler has
@@ -484,12 +489,7 @@ Run                      Control bits    Result  Icarus peak (MB)
 =======================  ==============  ======  ===================
 
 The 8-bit netlists of the 4×4 fast path and the quadtree tile were checked
-while the machine had memory to spare. Their 10-bit netlists were not.
-
-The part runs ``dy_qt_tile`` and ``dy_rdo_fast`` (168,143 and 180,260
-cells) were not checked, because Icarus would need about 2 GB for each,
-from the figures above, which was not available beside the netlist test.
-The own-logic runs with black boxes cannot be loaded (section 5.1).
+while the machine had memory to spare, unlike their 10-bit netlists above.
 
 The following table gives ``make test-netlist`` with the sequential cell
 models of section 5.2, each run on ``smoke 1`` of the 10-bit top with the
