@@ -712,11 +712,8 @@ port delays, and the predictor's own logic −22.8 ps at ``ref_rsp_i``.
 The following table gives the runs of sections 6.1 and 6.5 under the 8-bit
 configuration, each made with ``make synth-<run> SYNTH_VARIANT=8b`` on this
 tree, with the same constraints, limits and flow settings, slow corner,
-data pins only, before placement. ``dy_rdo_fast`` and ``dy_neighbor_own``
-ran under a 5,400 s limit (``SYNTH_TIMEOUT=5400``) and took 630 s and
-625 s, at peaks of 0.7 and 1.7 GB. The other runs took 23 s to 451 s, at
-peaks of 0.2 to 0.9 GB. Both would have finished under the default limit. The column 10-bit repeats the worst slack of sections 6.1
-and 6.5. The fetch's ``prune_wr_data_o`` and the pruner's
+data pins only, before placement. The column 10-bit repeats the worst slack
+of sections 6.1 and 6.5. The fetch's ``prune_wr_data_o`` and the pruner's
 ``wr_data_i`` have 256 bits in these netlists against 320 in the 10-bit
 ones, which shows that ``Cfg`` was taken.
 
@@ -765,13 +762,18 @@ Run                         Cells      Area (µm²)  Flops     Macros  WNS (ps) 
                                                                                                transform, hierarchical run
 ==========================  =========  ==========  ========  ======  ===========  ===========  ======================================
 
+``dy_rdo_fast`` and ``dy_neighbor_own`` ran under a 5,400 s limit
+(``SYNTH_TIMEOUT=5400``) and took 630 s and 625 s at peaks of 0.7 and
+1.7 GB, so both would also have finished under the default limit. The other
+runs took 23 s to 451 s at peaks of 0.2 to 0.9 GB.
+
 The rows of ``dy_sched``, the 8-point transforms and the reference slots
 repeat the 10-bit runs of sections 6.1 and 6.5, because their modules have
 no ``Cfg`` parameter (section 2). Of these only the scheduler's run was
 repeated on this tree, with the same result. The quantizer has no 10-bit row
 in section 6.5, because it is timed there inside the column stage. The
-own-logic runs of the RDO datapath and the quadtree elaborate no logic that
-depends on ``Cfg``, and their figures equal the 10-bit ones.
+own logic of the RDO datapath and of the quadtree passes ``Cfg`` only to its
+black boxes and assertions, and its figures equal the 10-bit ones.
 
 A 10-bit run of ``dy_regs`` on this tree gives 18,287 cells, 2,469 µm²,
 3,202 flops and +428.1 ps, so the ``dy_regs`` figures of section 6.1 predate
@@ -783,12 +785,12 @@ the figures of sections 6.1 and 6.5.
 Two runs miss timing against the port delays of their part run. The output
 stage of the small lane has −118.5 ps from ``job_i`` to ``ready_o``, a path
 from port to port that has 696 ps between the two port delays, and −97.3 ps
-from its ``rsp_entry`` register to the ``rsp_o`` port (section 6.6). The
-path from ``job_i`` to ``ready_o`` has +147.3 ps in the 10-bit netlist of
-``make synth-dy_rdo_out_small`` on this tree, reported by OpenSTA
+from its ``rsp_entry`` register to the ``rsp_o`` port (section 6.6). Its 46
+failing endpoints add up to −4,090.3 ps. The path from ``job_i`` to
+``ready_o`` has +147.3 ps in the 10-bit netlist of ``make
+synth-dy_rdo_out_small`` on this tree, reported by OpenSTA
 (``report_checks`` from ``job_i`` to ``ready_o``) with the same libraries
-and constraints. Its 46
-failing endpoints add up to −4,090.3 ps. The predictor's own logic has
+and constraints. The predictor's own logic has
 −22.8 ps at ``ref_rsp_i``, which is driven by the neighbor manager's
 ``ref_q`` register. The 10-bit path from that register has +426.9 ps in the
 link of section 6.4, but no link of the 8-bit configuration has been made.
