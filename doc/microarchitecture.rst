@@ -485,12 +485,12 @@ The original's register and the response register each add one cycle. The
 prediction's register adds none, because the prediction's share of the row
 transform still completes before the original arrives.
 
-=====  ======================================================  ==========
-Cycle  Work                                                    Port stage
-=====  ======================================================  ==========
+=====  ==========================================================  ==========
+Cycle  Work                                                        Port stage
+=====  ==========================================================  ==========
 0      RDO store request, prediction buffer read
-1      prediction half into its port register                  yes
-2      original into its port register, prediction share of    yes
+1      prediction half into its port register                      yes
+2      original into its port register, prediction share of        yes
        the forward row transform
 3      forward row transform (DST for luma, DCT for chroma),
        residual
@@ -508,9 +508,9 @@ Cycle  Work                                                    Port stage
        λ partial products
 10     recon as the original less the error, recon clip and
        the data beat, squared errors, λ term
-11     SSE and J into the response register                    yes
+11     SSE and J into the response register                        yes
 12     response
-=====  ======================================================  ==========
+=====  ==========================================================  ==========
 
 The weights register is loaded in every cycle from the port, and a second
 register holds each magnitude class weight plus the nonzero weight, because
@@ -869,7 +869,7 @@ forward row      ``u_row``       original             prediction row result   Bi
 forward column   ``u_col``       row results          none                    8               no
 inverse column   ``u_inv_col``   dequantized levels   none                    7               yes
 inverse row      ``u_inv_row``   column results       residual shifted up,    20 − BitDepth   no
-                                                     matrix negated
+                                                      matrix negated
 ===============  ==============  ===================  ======================  ==============  ====
 
 The forward row pass equals the transform of ``orig − pred``, because the
@@ -982,7 +982,7 @@ Split and part flag rates           each product is two partial products,  one c
 Node sums (``dy_qt_walk``)          carry-select add in two halves, and    none
                                     the held-set edge select from its own
                                     level register
-Stop rules to the PU engines' pick  result registers ignore the abort,    none
+Stop rules to the PU engines' pick  result registers ignore the abort,     none
 (``dy_qt_pu``)                      and the picked cost is registered
                                     with the pick
 Shortlist accumulators and retire   registered one-hot selects, decoded a  none
