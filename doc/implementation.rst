@@ -825,9 +825,7 @@ in section 6.5, because it is timed there inside the column stage. The
 own logic of the RDO datapath and of the quadtree passes ``Cfg`` only to its
 black boxes and assertions, and its figures equal the 10-bit ones.
 
-A 10-bit run of ``dy_regs`` on this tree gives 18,287 cells, 2,469 µm²,
-3,202 flops and +428.1 ps, so the ``dy_regs`` figures of section 6.1 predate
-the last change of the register file. The 10-bit runs of ``dy_packer``,
+The 10-bit runs of ``dy_packer``,
 ``dy_fetch``, ``dy_pruner``, ``dy_pred_array``, ``dy_pred_own``,
 ``dy_qt_tile`` and ``dy_rdo_out_small`` were repeated on this tree and give
 the figures of sections 6.1 and 6.5.
@@ -895,7 +893,7 @@ on the third tile's store (section 6.1), and that of an earlier tree gave
 =================  ===========  ============  ==========  ========  ===============================
 Unit               Cells        Area (µm²)    Flops       Macros    Measured by
 =================  ===========  ============  ==========  ========  ===============================
-``dy_regs``           18,893         2,521        3,200         0   ``make synth-dy_regs``
+``dy_regs``           18,287         2,469        3,202         0   ``make synth-dy_regs``
 ``dy_fetch``          64,889        45,933        9,441        76   ``make synth-dy_fetch``
 ``dy_pruner``        119,754        19,561       14,570         9   ``make synth-dy_pruner``
 ``dy_neighbor``      395,126        55,684       54,238        16   ``make synth-dy_neighbor``
@@ -905,7 +903,7 @@ Unit               Cells        Area (µm²)    Flops       Macros    Measured b
                                                                     ``make synth-dy_quadtree_own``
 ``dy_rdo``           none                                           not run on this tree
 ``dy_packer``         23,689         3,779        3,956         7   ``make synth-dy_packer``
-Sum                1,585,633       294,321      214,746       276
+Sum                1,585,027       294,269      214,748       276
 =================  ===========  ============  ==========  ========  ===============================
 
 The RDO datapath has no synthesis figure whole, and its part runs do not

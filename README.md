@@ -116,11 +116,11 @@ the wall time and CPU seconds of each stage and of the whole run.
 | `make test-tb-long` | longer top-level tests, `chain_random` on eight seeds, the default list from two more initial states and the throughput runs (outside CI) |
 | `make test-rdcost` | summed RD cost against the model's exhaustive search (outside CI) |
 | `make size-<module>` | generic Yosys synthesis of one module, cells and flops (outside CI) |
-| `make synth`, `make synth-<run>` | OpenROAD-flow synthesis to ASAP7 and OpenSTA at 575 MHz, one run per unit or part under a time and memory limit, with a summary (outside CI) |
+| `make synth`, `make synth-<run>` | OpenROAD-flow synthesis to ASAP7 and OpenSTA at 575 MHz, one run per unit or part under a time and memory limit, with a summary, 10-bit configuration or with `SYNTH_VARIANT=8b` the 8-bit one (outside CI) |
 | `make sta-top` | whole-design timing of `dy_imd_10b` in OpenSTA from the unit netlists of `make synth`, the quadtree, predictor, neighbor manager and RDO datapath joined from their part runs, with the paths between units below the margin listed (outside CI) |
 | `make synth-check` | every synthesis run's module, top parameters and black boxes declared in the RTL |
 | `make pnr`, `make pnr-<unit>` | stock-flow layout of a unit through detailed route, with slow- and fast-corner timing, DRC, area and power read from the flow's reports (outside CI) |
-| `make reset-check-<unit>` | the synthesized netlist from X in Icarus, every listed control output known after reset (outside CI) |
+| `make reset-check-<unit>` | the synthesized netlist from X in Icarus, every listed control output known after reset, either configuration (outside CI) |
 | `make irq-check` | each interrupt pin of the `dy_regs` netlist (synthesis or layout, as for the reset check) driven by one flop through buffers and inverters only (outside CI) |
 | `make test-netlist` | top-level `smoke 1` (10-bit) with the units of `NETLIST_UNITS` as synthesized netlists with the ASAP7 cell and macro models, or beside their RTL with `NETLIST_BESIDE` (outside CI) |
 | `make test-cell-models` | the Verilator models of the ASAP7 sequential cells against the platform's models in Icarus (outside CI) |
@@ -197,6 +197,30 @@ gives every run with its path groups.
 | `dy_rdo_out`, small lane | 67,907 | 10,417 | 12,261 | 0 | −112.4 ps from the `rsp_entry` register to the `rsp_o` port | `make synth-dy_rdo_out_small` |
 | `dy_rdo_xform`, 8-point forward / inverse | 42,405 / 42,894 | 6,634 / 6,695 | 7,640 / 7,730 | 0 | +841.0 / +788.8 ps | `make synth-dy_rdo_xform_fwd8`, `_inv8` |
 
+The following table gives the same runs under the 8-bit configuration
+(`make synth-<run> SYNTH_VARIANT=8b`, which passes `Cfg=dy_pkg::DyCfg8bit`
+to the unit). `dy_sched`, the 8-point transforms and the reference slots
+have no `Cfg` parameter, so their 10-bit runs above stand for both variants.
+Section 6.7 of the implementation document gives every 8-bit run.
+
+| Unit or part, 8-bit | Cells | Area (µm²) | Flops | Macros | Worst setup slack at 575 MHz | Measured by |
+|---|---|---|---|---|---|---|
+| `dy_regs` | 18,425 | 2,479 | 3,202 | 0 | +544.5 ps | `make synth-dy_regs SYNTH_VARIANT=8b` |
+| `dy_fetch` | 57,594 | 36,062 | 8,176 | 32 | +72.1 ps at `geom_i`, from a `dy_regs` register | `make synth-dy_fetch SYNTH_VARIANT=8b` |
+| `dy_pruner` | 107,375 | 17,455 | 13,686 | 5 | +583.8 ps | `make synth-dy_pruner SYNTH_VARIANT=8b` |
+| `dy_neighbor` own logic, slots as black boxes | 274,239 | 36,145 | 27,084 | 16 | +279.3 ps at `geom_i`, from a `dy_regs` register | `make synth-dy_neighbor_own SYNTH_VARIANT=8b SYNTH_TIMEOUT=5400` |
+| `dy_pred_array` | 132,382 | 15,483 | 5,720 | 0 | +109.7 ps at `dc_value_i`, from `s_beat_q` | `make synth-dy_pred_array SYNTH_VARIANT=8b` |
+| `dy_pred` own logic, array as a black box | 139,582 | 19,320 | 21,283 | 0 | −22.8 ps at `ref_rsp_i`, from the neighbor manager's `ref_q`; +273.5 ps register to register | `make synth-dy_pred_own SYNTH_VARIANT=8b` |
+| `dy_qt_tile`, tile 0 | 241,112 | 38,893 | 39,824 | 24 | +56.2 ps at `weights_i`, from `weights_q`; `rdo_data_i` +92.9 ps | `make synth-dy_qt_tile SYNTH_VARIANT=8b` |
+| `dy_quadtree` own logic, tiles as black boxes | 22,197 | 2,455 | 1,746 | 0 | +263.0 ps | `make synth-dy_quadtree_own SYNTH_VARIANT=8b` |
+| `dy_packer` | 23,515 | 3,753 | 3,947 | 7 | +432.0 ps | `make synth-dy_packer SYNTH_VARIANT=8b` |
+| `dy_rdo_fast`, the 4×4 fast path | 161,862 | 20,304 | 7,368 | 0 | +262.0 ps | `make synth-dy_rdo_fast SYNTH_VARIANT=8b SYNTH_TIMEOUT=5400` |
+| `dy_rdo` own logic, lanes as black boxes | 1,158 | 413 | 1,127 | 0 | +1,065.5 ps | `make synth-dy_rdo_own SYNTH_VARIANT=8b` |
+| `dy_rdo_quant` | 50,929 | 6,437 | 3,440 | 0 | +345.1 ps | `make synth-dy_rdo_quant SYNTH_VARIANT=8b` |
+| `dy_rdo_load`, small lane | 40,422 | 6,260 | 7,627 | 0 | +618.9 ps | `make synth-dy_rdo_load_small SYNTH_VARIANT=8b` |
+| `dy_rdo_col`, small lane, with quantizer and rate unit | 178,581 | 24,841 | 22,005 | 0 | +260.5 ps, quantizer | `make synth-dy_rdo_col_small SYNTH_VARIANT=8b` |
+| `dy_rdo_out`, small lane | 61,429 | 9,641 | 12,081 | 0 | −118.5 ps from `job_i` to `ready_o` (port to port); −97.3 ps from `rsp_entry` to `rsp_o` | `make synth-dy_rdo_out_small SYNTH_VARIANT=8b` |
+
 The following table gives the layouts that have run, from `make pnr-<unit>`,
 at the slow (WC) and fast (BC) corners after detailed route.
 
@@ -222,8 +246,12 @@ platform's models in Icarus. The netlist reset check passes on `dy_sched`
 (21 control bits known on the 32 cycles after reset), `dy_regs` (3,100),
 `dy_packer` (34), `dy_fetch` (20) and `dy_pruner` (5), and on the RDO parts
 `dy_rdo_load_small` (6), `dy_rdo_quant` (2) and `dy_rdo_col_small` (7), each
-with `make reset-check-<unit>`. Section 5 of the implementation document
-gives the checks.
+with `make reset-check-<unit>`. The same check passes on the 8-bit netlists
+(`make reset-check-<unit> PNR_DIR=build/synth SYNTH_VARIANT=8b`) of
+`dy_regs` (3,100), `dy_packer` (34), `dy_fetch` (20), `dy_pruner` (5),
+`dy_rdo_load_small` (7), `dy_rdo_quant` (2), `dy_rdo_col_small` (7),
+`dy_rdo_fast` (5) and `dy_qt_tile` (13). Section 5 of the implementation
+document gives the checks.
 
 `make sta-top STA_TOP_OPEN=dy_rdo` linked every unit but the RDO datapath
 on this tree's netlists, with quadtree tiles 1 to 3 timed with the netlist
@@ -266,6 +294,10 @@ suite are listed in `dv/tb/known_issues.list`, and the run counts them apart.
   `pass_grant_i` to `pass_o` (+339.0 ps), and one through the RDO column
   stage's sequencer, `job_i` to `ready_o` (+389.3 ps). None is timed end to
   end.
+- The 8-bit configuration is timed unit by unit only (`make synth-<run> SYNTH_VARIANT=8b`). It has no whole-design link (`make sta-top` links the 10-bit variant only), no netlist top-level test, and no run of the whole quadtree, predictor, neighbor manager or RDO datapath, the neighbor manager's reference logic, quadtree tiles 1 to 3, the large lane's stages, the lanes or the 32-point transforms (implementation section 6.7).
+- 8-bit runs below zero against the port delays of their part run: the small lane's output stage, −118.5 ps from `job_i` to `ready_o`, port to port (+147.3 ps in the 10-bit netlist), and −97.3 ps from `rsp_entry` to `rsp_o`; the predictor's own logic, −22.8 ps at `ref_rsp_i`, driven by the neighbor manager's `ref_q` (+6.2 ps at 10 bits).
+- 8-bit runs below the 174 ps margin: the fetch's `geom_i` (+72.1 ps), the prediction array's `dc_value_i` (+109.7 ps) and the quadtree tile's `weights_i` (+56.2 ps) and `rdo_data_i` (+92.9 ps), all input ports driven by a register of the neighbouring unit.
+- The 8-bit quadtree tile builds its held reconstruction stores from flops (half the 10-bit depth, under the wrapper's 4,096-bit macro threshold): 241,112 cells and 39,824 flops against 169,119 and 25,303 at 10 bits, which section 7's area sums do not include.
 - Layout: `dy_sched` and `dy_regs` are laid out to the end. The `dy_packer` layout stopped in its clock-tree step on hold repair at the write-data pins of its block-store macros (−50.9 ps, the flow's buffer limit reached), and was not repeated. `dy_fetch` (64,889 cells, 76 macros) was not laid out, because one layout runs at a time. The pruner, predictor, neighbor manager, quadtree
   and RDO datapath are too large to lay out on a 24 GB machine.
 - The neighbor manager holds an accepted open for a cycle before its
