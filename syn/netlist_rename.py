@@ -44,7 +44,10 @@ def main():
         else:
             renames[old] = new
 
-    text = open(source).read()
+    try:
+        text = open(source).read()
+    except OSError:
+        sys.exit("netlist_rename.py: no netlist %s" % source)
     defined = [plain(name) for name in MODULE.findall(text)]
     if not defined:
         sys.exit("netlist_rename.py: no module in %s" % source)

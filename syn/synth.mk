@@ -2,19 +2,25 @@
 # synth.mk : synthesis, timing and RAM mapping check
 # =============================================================================
 
-# Variant of the whole design, and the runs of make synth in order. A run
-# past SYNTH_TIMEOUT seconds or SYNTH_MEMORY kB of virtual memory fails.
+# Variant of the whole design and the runs of make synth, longest first so
+# that the parallel jobs end close together. A run past SYNTH_TIMEOUT seconds
+# or SYNTH_MEMORY kB of virtual memory fails. The neighbor manager,
+# predictor, quadtree and RDO datapath are synthesized in parts, and the
+# whole design is timed by the link of the unit netlists (make sta-top),
+# the last step of make synth.
 SYNTH_VARIANT ?= 10b
-SYNTH_UNITS   ?= dy_regs dy_fetch dy_pruner dy_neighbor dy_pred dy_rdo dy_quadtree dy_sched dy_packer
-SYNTH_PARTS   ?= dy_qt_tile dy_quadtree_own dy_pred_array dy_pred_own dy_nbr_refs dy_neighbor_own \
+SYNTH_PARTS   ?= dy_neighbor_own dy_nbr_refs dy_qt_tile dy_qt_tile_1 dy_qt_tile_2 dy_qt_tile_3 \
+                 dy_pred_own dy_pred_array dy_quadtree_own \
+                 dy_nbr_slot_8 dy_nbr_slot_16 dy_nbr_slot_32 dy_nbr_slot_64 \
                  dy_rdo_fast dy_rdo_xform_fwd32 dy_rdo_xform_inv32 dy_rdo_xform_fwd8 dy_rdo_xform_inv8 \
                  dy_rdo_quant dy_rdo_rate_small dy_rdo_rate_large \
                  dy_rdo_load_small dy_rdo_col_small dy_rdo_out_small \
                  dy_rdo_load_large dy_rdo_col_large dy_rdo_out_large \
                  dy_rdo_lane_small_own dy_rdo_lane_large_own dy_rdo_own \
                  dy_rdo_lane_small dy_rdo_lane_large
-SYNTH_JOINED  ?= dy_qt_tile_1 dy_qt_tile_2 dy_qt_tile_3 dy_nbr_slot_8 dy_nbr_slot_16 dy_nbr_slot_32 dy_nbr_slot_64
-SYNTH_RUNS    ?= $(SYNTH_UNITS) $(SYNTH_PARTS) $(SYNTH_JOINED) dy_imd_$(SYNTH_VARIANT)
+SYNTH_UNITS   ?= dy_pruner dy_fetch dy_packer dy_regs dy_sched
+SYNTH_RUNS    ?= $(SYNTH_PARTS) $(SYNTH_UNITS)
+SYNTH_JOBS    ?= 2
 SYNTH_TIMEOUT ?= 2400
 SYNTH_MEMORY  ?= 12000000
 SYNTH_DIR      = $(BUILD)/synth$(if $(filter 8b,$(SYNTH_VARIANT)),/8b)
@@ -39,6 +45,12 @@ synth_params_of = $(strip $(synth_params_$(1)) $(if $(and $(synth_is_8b),$(call 
 
 # Runs that differ from a module with its defaults, flat: the module, its top
 # parameters, hierarchical synthesis and the instance path of the units
+
+# Whole runs outside make synth. None finishes within the limits, and their
+# logic is timed by the part runs and the link: the neighbor manager by
+# dy_neighbor_own and the slots, the predictor by dy_pred_own and
+# dy_pred_array, the RDO datapath by the dy_rdo_* parts, the quadtree by
+# dy_quadtree_own and the four tiles, and the whole design by make sta-top.
 synth_hier_dy_neighbor           = 1
 synth_hier_dy_pred               = 1
 synth_hier_dy_rdo                = 1
@@ -63,6 +75,8 @@ synth_blackboxes_dy_pred_own     = dy_pred_array
 synth_memory_bits_dy_pred_own    = 4864
 synth_module_dy_neighbor_own     = dy_neighbor
 synth_blackboxes_dy_neighbor_own = dy_nbr_slot
+synth_hier_dy_neighbor_own       = 1
+synth_hier_dy_nbr_refs           = 1
 
 # Parts of the RDO datapath: the transforms of each size and direction, and
 # each lane with its four transforms. The transforms cannot be left as black
@@ -160,15 +174,38 @@ synth_memory_bits_dy_imd_10b     = 4864
 # OpenROAD flow synthesis and slow-corner timing
 # =============================================================================
 
-# Every run goes on after a failed one, one at a time to keep memory within
-# the machine, and make synth fails if any run failed or missed timing.
+# The runs go SYNTH_JOBS at a time, and each goes on after a failed one. Two
+# jobs at the 12 GB limit of each run fit in the 24 GB of the machine. The
+# link of the unit netlists follows the last run, and make synth fails if any
+# run failed or missed timing, or if the link failed.
 synth:
-	@mkdir -p $(dir $(SYNTH_SUMMARY))
-	@for run in $(SYNTH_RUNS); do $(MAKE) --no-print-directory synth-$$run; done; \
+	@mkdir -p $(SYNTH_DIR)
+	@start=$$(date +%s); \
+	  $(MAKE) --no-print-directory -k -j$(SYNTH_JOBS) $(addprefix synth-,$(SYNTH_RUNS)); \
 	  { $(foreach run,$(SYNTH_RUNS),\
 	    $(if $(call synth_shared_8b,$(run)),printf '%-24s the 10-bit run (no Cfg parameter)\n' $(run);) \
 	    cat $(call synth_dir_of,$(run))/$(run)/summary.txt 2>/dev/null || \
 	      printf '%-24s FAILED  no summary\n' $(run);) } > $(SYNTH_SUMMARY); \
+	  echo "synth: link of the unit netlists, report in $(SYNTH_DIR)/sta_top.log"; \
+	  rm -f $(STA_TOP_DIR)/sta.rpt; \
+	  $(MAKE) --no-print-directory sta-top > $(SYNTH_DIR)/sta_top.log 2>&1; \
+	  link=$$?; \
+	  usage=$$(sed -n 's/^sta-top: \([0-9.]* s, peak [0-9]* kB\)$$/\1/p' $(SYNTH_DIR)/sta_top.log); \
+	  wns=$$(awk '/^worst slack max/ { print $$4 }' $(STA_TOP_DIR)/sta.rpt 2>/dev/null); \
+	  below=$$(awk '/^Boundary paths below/ { print $$NF }' $(STA_TOP_DIR)/sta.rpt 2>/dev/null); \
+	  if [ $$link -eq 0 ]; then \
+	    printf '%-24s MET      worst slack %s ps, %s paths between units below +$(STA_MARGIN) ps (%s)\n' \
+	      sta-top "$$wns" "$$below" "$$usage" >> $(SYNTH_SUMMARY); \
+	  else \
+	    reason=$$(grep '^\(sta-top: \(FAILED\|INCOMPLETE\)\|netlist_rename.py: \|qt-parts: \)' \
+	      $(SYNTH_DIR)/sta_top.log | tail -1 | sed 's/^sta-top: \(FAILED, \)*//'); \
+	    printf '%-24s FAILED  %s\n' sta-top "$${reason:-error $$link, see $(SYNTH_DIR)/sta_top.log}" \
+	      >> $(SYNTH_SUMMARY); \
+	    test -z "$$wns" || echo "  worst slack $$wns ps, $${below:-?} paths between units below +$(STA_MARGIN) ps" \
+	      >> $(SYNTH_SUMMARY); \
+	  fi; \
+	  echo "make synth: $$(( $$(date +%s) - start )) s, $(words $(SYNTH_RUNS)) runs on $(SYNTH_JOBS) jobs and the link" \
+	    >> $(SYNTH_SUMMARY); \
 	  echo "Summary in $(SYNTH_SUMMARY)"; cat $(SYNTH_SUMMARY); \
 	  ! grep -q "FAILED\|VIOLATED" $(SYNTH_SUMMARY)
 
