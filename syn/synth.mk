@@ -64,14 +64,22 @@ synth_memory_bits_dy_pred_own    = 4864
 synth_module_dy_neighbor_own     = dy_neighbor
 synth_blackboxes_dy_neighbor_own = dy_nbr_slot
 
-# Parts of the RDO datapath: the transforms of each size and direction, and
-# each lane with its four transforms. The transforms cannot be left as black
-# boxes in a lane run because the slang front end refuses a black box with a
-# type parameter (meta_t).
+# Parts of the RDO datapath: the butterfly engines and transforms of each size
+# and direction. The transforms cannot be left as black boxes in a stage run
+# because the slang front end refuses a black box with a type parameter
+# (meta_t), so the large lane's runs leave out the 32-point engines instead.
+# One engine takes 110,000 cells, and a stage with two or four of them does
+# not finish in ABC within the time limit.
+synth_module_dy_rdo_dct_fwd32    = dy_rdo_dct_fwd
+synth_params_dy_rdo_dct_fwd32    = MaxLog2n 5
+synth_module_dy_rdo_dct_inv32    = dy_rdo_dct_inv
+synth_params_dy_rdo_dct_inv32    = MaxLog2n 5
 synth_module_dy_rdo_xform_fwd32  = dy_rdo_xform
 synth_params_dy_rdo_xform_fwd32  = MaxLog2n 5 Inverse 0
+synth_blackboxes_dy_rdo_xform_fwd32 = dy_rdo_dct_fwd
 synth_module_dy_rdo_xform_inv32  = dy_rdo_xform
 synth_params_dy_rdo_xform_inv32  = MaxLog2n 5 Inverse 1
+synth_blackboxes_dy_rdo_xform_inv32 = dy_rdo_dct_inv
 synth_module_dy_rdo_xform_fwd8   = dy_rdo_xform
 synth_params_dy_rdo_xform_fwd8   = MaxLog2n 3 Inverse 0
 synth_module_dy_rdo_xform_inv8   = dy_rdo_xform
@@ -88,18 +96,21 @@ synth_module_dy_rdo_load_small   = dy_rdo_load
 synth_params_dy_rdo_load_small   = MaxLog2n 3 PredDepth 96 SideDepth 80 T1Slots 8
 synth_module_dy_rdo_load_large   = dy_rdo_load
 synth_params_dy_rdo_load_large   = MaxLog2n 5 PredDepth 448 SideDepth 320 T1Slots 3
+synth_blackboxes_dy_rdo_load_large = dy_rdo_dct_fwd
 synth_module_dy_rdo_col_small    = dy_rdo_col
 synth_params_dy_rdo_col_small    = MaxLog2n 3 T1Slots 8 T2Slots 16
 synth_module_dy_rdo_col_large    = dy_rdo_col
 synth_params_dy_rdo_col_large    = MaxLog2n 5 T1Slots 3 T2Slots 3
-# The column stages keep their hierarchy as the lanes do, because the flat
-# run of the small one stopped at the time limit in ABC
+synth_blackboxes_dy_rdo_col_large = dy_rdo_dct_fwd dy_rdo_dct_inv
+# The small column stage keeps its hierarchy, because its flat run stopped
+# at the time limit in ABC. The large one runs flat, because the flow cannot
+# size a black box when it decides which hierarchy to keep.
 synth_hier_dy_rdo_col_small      = 1
-synth_hier_dy_rdo_col_large      = 1
 synth_module_dy_rdo_out_small    = dy_rdo_out
 synth_params_dy_rdo_out_small    = MaxLog2n 3 SideDepth 80 T2Slots 16 NumEntries 16 BeatPlanDepth 11 RspPlanDepth 13
 synth_module_dy_rdo_out_large    = dy_rdo_out
 synth_params_dy_rdo_out_large    = MaxLog2n 5 SideDepth 320 T2Slots 3 NumEntries 8 BeatPlanDepth 11 RspPlanDepth 13
+synth_blackboxes_dy_rdo_out_large = dy_rdo_dct_inv
 
 # The lanes' and the datapath's own logic, with the stages, the 4x4 fast path
 # and the lanes as black boxes. Paths into a black box end untimed at its
@@ -402,22 +413,33 @@ nbr-parts:
 	cat $(call parts_dir,dy_neighbor)/own.v $(foreach span,$(NBR_SLOT_SPANS),$(call parts_dir,dy_neighbor)/slot_$(span).v) \
 	  > $(call parts_dir,dy_neighbor)/1_2_yosys.v
 
-# RDO datapath: the own logic, each lane's own logic, its three stages, and
-# the 4x4 fast path of the small lane
+# RDO datapath: the own logic, each lane's own logic, its three stages, the
+# 4x4 fast path of the small lane, and the 32-point engines that the large
+# lane's stages leave as black boxes. Every engine of one direction has the
+# same parameters, so one netlist serves all of them.
+RDO_ENGINES_large := dy_rdo_dct_fwd=rdo_dct_fwd32 dy_rdo_dct_inv=rdo_dct_inv32
+
 rdo-parts:
 	rm -rf $(call parts_dir,dy_rdo) && mkdir -p $(call parts_dir,dy_rdo)
 	$(rename) $(call part_netlist,dy_rdo_own,dy_rdo) $(call parts_dir,dy_rdo)/own.v rdo__ \
 	  dy_rdo=dy_rdo 'dy_rdo_lane@gen_lane[0]=rdo_lane_small' 'dy_rdo_lane@gen_lane[1]=rdo_lane_large'
 	for size in small large; do \
+	  engines="$(RDO_ENGINES_large)"; test $$size = large || engines=; \
 	  $(rename) $(call part_netlist,dy_rdo_lane_$${size}_own,dy_rdo_lane) \
 	    $(call parts_dir,dy_rdo)/lane_$$size.v lane_$${size}__ dy_rdo_lane=rdo_lane_$$size \
 	    dy_rdo_load=rdo_load_$$size dy_rdo_col=rdo_col_$$size dy_rdo_out=rdo_out_$$size || exit 1; \
 	  for stage in load col out; do \
 	    $(rename) $(call part_netlist,dy_rdo_$${stage}_$$size,dy_rdo_$$stage) \
-	      $(call parts_dir,dy_rdo)/$${stage}_$$size.v $${stage}_$${size}__ dy_rdo_$$stage=rdo_$${stage}_$$size || exit 1; \
+	      $(call parts_dir,dy_rdo)/$${stage}_$$size.v $${stage}_$${size}__ dy_rdo_$$stage=rdo_$${stage}_$$size \
+	      $$engines || exit 1; \
 	  done; \
 	done
 	$(rename) $(call part_netlist,dy_rdo_fast,dy_rdo_fast) $(call parts_dir,dy_rdo)/fast.v \
 	  fast__ dy_rdo_fast=dy_rdo_fast
+	$(rename) $(call part_netlist,dy_rdo_dct_fwd32,dy_rdo_dct_fwd) $(call parts_dir,dy_rdo)/dct_fwd32.v \
+	  dct_fwd32__ dy_rdo_dct_fwd=rdo_dct_fwd32
+	$(rename) $(call part_netlist,dy_rdo_dct_inv32,dy_rdo_dct_inv) $(call parts_dir,dy_rdo)/dct_inv32.v \
+	  dct_inv32__ dy_rdo_dct_inv=rdo_dct_inv32
 	cat $(addprefix $(call parts_dir,dy_rdo)/,own.v lane_small.v lane_large.v load_small.v col_small.v \
-	  out_small.v load_large.v col_large.v out_large.v fast.v) > $(call parts_dir,dy_rdo)/1_2_yosys.v
+	  out_small.v load_large.v col_large.v out_large.v fast.v dct_fwd32.v dct_inv32.v) \
+	  > $(call parts_dir,dy_rdo)/1_2_yosys.v
