@@ -12,7 +12,8 @@ SYNTH_VARIANT ?= 10b
 SYNTH_PARTS   ?= dy_neighbor_own dy_nbr_refs dy_qt_tile dy_qt_tile_1 dy_qt_tile_2 dy_qt_tile_3 \
                  dy_pred_own dy_pred_array dy_quadtree_own \
                  dy_nbr_slot_8 dy_nbr_slot_16 dy_nbr_slot_32 dy_nbr_slot_64 \
-                 dy_rdo_fast dy_rdo_xform_fwd32 dy_rdo_xform_inv32 dy_rdo_xform_fwd8 dy_rdo_xform_inv8 \
+                 dy_rdo_fast dy_rdo_dct_fwd32 dy_rdo_dct_inv32 \
+                 dy_rdo_xform_fwd32 dy_rdo_xform_inv32 dy_rdo_xform_fwd8 dy_rdo_xform_inv8 \
                  dy_rdo_quant dy_rdo_rate_small dy_rdo_rate_large \
                  dy_rdo_load_small dy_rdo_col_small dy_rdo_out_small \
                  dy_rdo_load_large dy_rdo_col_large dy_rdo_out_large \
