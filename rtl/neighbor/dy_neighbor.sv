@@ -59,56 +59,58 @@ module dy_neighbor
   // ===========================================================================
 
   // Front end
-  logic                                                             alive_q;
-  logic                                                             held_valid_q;
-  dy_nbr_open_t                                                     held_q;
-  logic          [            1:0]                                  open_region;
-  logic                                                             open_needs_switch;
-  logic                                                             open_blocked;
-  logic                                                             open_fire;
-  logic                                                             switch_start;
-  logic                                                             commit_fire;
+  logic                                                              alive_q;
+  logic                                                              held_valid_q;
+  dy_nbr_open_t                                                      held_q;
+  logic           [            1:0]                                  open_region;
+  logic                                                              open_needs_switch;
+  logic                                                              open_blocked;
+  logic                                                              open_fire;
+  logic                                                              switch_start;
+  logic                                                              commit_fire;
+  logic                                                              write_valid_q;
+  dy_nbr_commit_t                                                    write_q;
 
   // CTU frames and above-row load
-  logic                                                             line_idle;
-  dy_tile_t                                                         switch_tile;
-  logic                                                             switch_chroma;
-  logic                                                             switch_fire;
-  logic                                                             load_valid;
-  dy_plane_e                                                        load_plane;
-  logic          [            1:0]                                  load_part;
-  dy_sample_t    [LoadSamples-1:0]                                  load_data;
-  logic          [   NumTiles-1:0]                                  luma_pending;
-  logic          [   NumTiles-1:0]                                  chroma_started;
-  logic          [   NumTiles-1:0][           1:0]                  chroma_region;
-  dy_ctu_coord_t [   NumTiles-1:0]                                  luma_cx;
-  dy_ctu_coord_t [   NumTiles-1:0]                                  luma_cy;
-  dy_ctu_coord_t [   NumTiles-1:0]                                  chroma_cx;
-  dy_ctu_coord_t [   NumTiles-1:0]                                  chroma_cy;
+  logic                                                              line_idle;
+  dy_tile_t                                                          switch_tile;
+  logic                                                              switch_chroma;
+  logic                                                              switch_fire;
+  logic                                                              load_valid;
+  dy_plane_e                                                         load_plane;
+  logic           [            1:0]                                  load_part;
+  dy_sample_t     [LoadSamples-1:0]                                  load_data;
+  logic           [   NumTiles-1:0]                                  luma_pending;
+  logic           [   NumTiles-1:0]                                  chroma_started;
+  logic           [   NumTiles-1:0][           1:0]                  chroma_region;
+  dy_ctu_coord_t  [   NumTiles-1:0]                                  luma_cx;
+  dy_ctu_coord_t  [   NumTiles-1:0]                                  luma_cy;
+  dy_ctu_coord_t  [   NumTiles-1:0]                                  chroma_cx;
+  dy_ctu_coord_t  [   NumTiles-1:0]                                  chroma_cy;
 
   // Working buffers seen through the tile instances
-  dy_sample_t    [   NumTiles-1:0][  LumaSpan-1:0]                  line_y;
-  dy_sample_t    [   NumTiles-1:0][  LumaSpan-1:0]                  col_y;
-  dy_sample_t    [   NumTiles-1:0][ LumaAbove-1:0]                  above_y;
-  dy_sample_t    [   NumTiles-1:0][ LumaDiags-1:0]                  diag_y;
-  dy_sample_t    [   NumTiles-1:0]                                  corner_y;
-  dy_mode_t      [   NumTiles-1:0][LumaGroups-1:0]                  mode_line;
-  dy_mode_t      [   NumTiles-1:0][LumaGroups-1:0]                  mode_col;
-  dy_sample_t    [   NumTiles-1:0][           1:0][ ChromaSpan-1:0] line_c;
-  dy_sample_t    [   NumTiles-1:0][           1:0][ ChromaSpan-1:0] col_c;
-  dy_sample_t    [   NumTiles-1:0][           1:0][ChromaAbove-1:0] above_c;
-  dy_sample_t    [   NumTiles-1:0][           1:0][ChromaDiags-1:0] diag_c;
-  dy_sample_t    [   NumTiles-1:0][           1:0]                  corner_c;
+  dy_sample_t     [   NumTiles-1:0][  LumaSpan-1:0]                  line_y;
+  dy_sample_t     [   NumTiles-1:0][  LumaSpan-1:0]                  col_y;
+  dy_sample_t     [   NumTiles-1:0][ LumaAbove-1:0]                  above_y;
+  dy_sample_t     [   NumTiles-1:0][ LumaDiags-1:0]                  diag_y;
+  dy_sample_t     [   NumTiles-1:0]                                  corner_y;
+  dy_mode_t       [   NumTiles-1:0][LumaGroups-1:0]                  mode_line;
+  dy_mode_t       [   NumTiles-1:0][LumaGroups-1:0]                  mode_col;
+  dy_sample_t     [   NumTiles-1:0][           1:0][ ChromaSpan-1:0] line_c;
+  dy_sample_t     [   NumTiles-1:0][           1:0][ ChromaSpan-1:0] col_c;
+  dy_sample_t     [   NumTiles-1:0][           1:0][ChromaAbove-1:0] above_c;
+  dy_sample_t     [   NumTiles-1:0][           1:0][ChromaDiags-1:0] diag_c;
+  dy_sample_t     [   NumTiles-1:0][           1:0]                  corner_c;
 
   // Gather
-  dy_sample_t    [   LumaSpan-1:0]                                  gather_left;
-  dy_sample_t    [   LumaSpan-1:0]                                  gather_top;
-  dy_sample_t    [            1:0]                                  gather_corner;
-  logic          [ LumaGroups-1:0]                                  gather_avail_left;
-  logic          [ LumaGroups-1:0]                                  gather_avail_top;
-  logic                                                             gather_avail_corner;
-  dy_mode_t                                                         gather_mode_a;
-  dy_mode_t                                                         gather_mode_b;
+  dy_sample_t     [   LumaSpan-1:0]                                  gather_left;
+  dy_sample_t     [   LumaSpan-1:0]                                  gather_top;
+  dy_sample_t     [            1:0]                                  gather_corner;
+  logic           [ LumaGroups-1:0]                                  gather_avail_left;
+  logic           [ LumaGroups-1:0]                                  gather_avail_top;
+  logic                                                              gather_avail_corner;
+  dy_mode_t                                                          gather_mode_a;
+  dy_mode_t                                                          gather_mode_b;
 
   function automatic int unsigned groups_of(dy_level_t level);
     return 1 << level;
@@ -119,15 +121,16 @@ module dy_neighbor
   // ===========================================================================
 
   // An accepted open waits in held_q, and both ready outputs come from
-  // registers, to keep every input port off the outputs. A commit and the
-  // held open of one tile in the same cycle take the commit first, so the
-  // capture sees the committed block.
+  // registers, to keep every input port off the outputs. A held open waits
+  // while a commit of its tile is offered or being written, so the capture
+  // sees the committed block.
   assign open_region = {held_q.y4[2], held_q.x4[2]};
   assign open_needs_switch = held_q.chroma
                            ? (!chroma_started[held_q.tile]
                               || (open_region < chroma_region[held_q.tile]))
                            : luma_pending[held_q.tile];
-  assign open_blocked = commit_valid_i && (commit_i.tile == held_q.tile);
+  assign open_blocked = (commit_valid_i && (commit_i.tile == held_q.tile))
+                     || (write_valid_q && (write_q.tile == held_q.tile));
 
   assign open_ready_o = alive_q && !held_valid_q;
   assign open_fire = held_valid_q && line_idle && !open_needs_switch && !open_blocked;
@@ -155,6 +158,23 @@ module dy_neighbor
     end
   end
 
+  // An accepted commit is written to the working buffers and the line buffer
+  // from write_q in the next cycle, so the quadtree's commit select ends at
+  // this register. It is loaded in every cycle to keep the handshake off its
+  // data pins. A dependent open is captured two cycles after the commit's
+  // accept at the earliest, after the write.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_valid_q <= 1'b0;
+    end else begin
+      write_valid_q <= commit_fire;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    write_q <= commit_i;
+  end
+
   // The pruner read is repeated in every cycle in which a luma open is held,
   // and the answer to the read of the fire cycle is taken two cycles later.
   // Issuing it on the fire alone would put the commit port on the path to the
@@ -178,8 +198,8 @@ module dy_neighbor
       .open_i          (held_q),
       .open_fire_i     (open_fire),
       .switch_start_i  (switch_start),
-      .commit_fire_i   (commit_fire),
-      .commit_i        (commit_i),
+      .commit_fire_i   (write_valid_q),
+      .commit_i        (write_q),
       .idle_o          (line_idle),
       .switch_tile_o   (switch_tile),
       .switch_chroma_o (switch_chroma),
@@ -206,8 +226,8 @@ module dy_neighbor
         .LoadSamples(LoadSamples)
     ) u_tile (
         .clk_i          (clk_i),
-        .commit_we_i    (commit_fire && (commit_i.tile == dy_tile_t'(t))),
-        .commit_i       (commit_i),
+        .commit_we_i    (write_valid_q && (write_q.tile == dy_tile_t'(t))),
+        .commit_i       (write_q),
         .load_we_i      (load_valid && (switch_tile == dy_tile_t'(t))),
         .load_plane_i   (load_plane),
         .load_part_i    (load_part),
@@ -329,6 +349,8 @@ module dy_neighbor
   // A held open is never captured beside a commit of its tile
   a_held_after_commit : assert property (open_fire
                                          |-> !(commit_fire && (commit_i.tile == held_q.tile)));
+  a_held_after_write  : assert property (open_fire
+                                         |-> !(write_valid_q && (write_q.tile == held_q.tile)));
 
   // Opens and commits stay inside the CTU and aligned to their size
   a_open_luma   : assert property (open_valid_i && !open_i.chroma |-> open_aligned);
