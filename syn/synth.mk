@@ -76,7 +76,9 @@ synth_blackboxes_dy_pred_own     = dy_pred_array
 synth_memory_bits_dy_pred_own    = 4864
 synth_module_dy_neighbor_own     = dy_neighbor
 synth_blackboxes_dy_neighbor_own = dy_nbr_slot
-synth_hier_dy_neighbor_own       = 1
+# The reference logic alone keeps its hierarchy, because its flat run stopped
+# in ABC at the time limit. The neighbor manager's own logic runs flat, which
+# takes less time and gives fewer cells than the hierarchical run.
 synth_hier_dy_nbr_refs           = 1
 
 # Parts of the RDO datapath: the butterfly engines and transforms of each size
