@@ -337,19 +337,29 @@ module dy_rdo_out
 
   assign coef_slot = slot_q[DelayOut-1];
 
-  always_comb begin
+  // The coefficient address is formed from the side slot, a stage ahead, and
+  // registered, because the scan table lookup and the sum are too deep for
+  // the buffer port.
+  logic [BufAddrWidth-1:0] coef_raddr_q;
+  logic [   SlotWidth-1:0] coef_half_q;
+
+  always_ff @(posedge clk_i) begin
     logic [5:0] block_raster;
     logic [2:0] width_log2;
-    width_log2 = 3'(entry_job_q[coef_slot.entry].log2n - 4'd2);
-    block_raster = ScanFwd[width_log2][entry_job_q[coef_slot.entry].scan_idx][coef_slot.beat];
-    coef_re_o = coef_slot.valid;
-    coef_raddr_o = BufAddrWidth'(int'(entry_half_q[coef_slot.entry]) * HalfDepth +
-                                 (int'(block_raster) >> width_log2) * MaxBlocks +
-                                 (int'(block_raster) & ((1 << width_log2) - 1)));
+    width_log2   = 3'(entry_job_q[side_slot.entry].log2n - 4'd2);
+    block_raster = ScanFwd[width_log2][entry_job_q[side_slot.entry].scan_idx][side_slot.beat];
+    if (side_slot.valid) begin
+      coef_raddr_q <= BufAddrWidth'(int'(entry_half_q[side_slot.entry]) * HalfDepth +
+                                    (int'(block_raster) >> width_log2) * MaxBlocks +
+                                    (int'(block_raster) & ((1 << width_log2) - 1)));
+      coef_half_q <= entry_half_q[side_slot.entry];
+    end
   end
 
+  assign coef_re_o        = coef_slot.valid;
+  assign coef_raddr_o     = coef_raddr_q;
   assign half_free_o      = coef_re_o && coef_slot.last;
-  assign half_free_half_o = entry_half_q[coef_slot.entry];
+  assign half_free_half_o = coef_half_q;
 
   // ===========================================================================
   // Reconstruction and beats
@@ -417,19 +427,26 @@ module dy_rdo_out
   // Distortion and response
   // ===========================================================================
 
-  logic  [SquareWidth-1:0] square_q    [LaneSamples];
-  logic  [   SseWidth-1:0] quad_q      [          4];
-  logic  [   SseWidth-1:0] beat_sse_q;
-  logic  [   SseWidth-1:0] sse_acc_q;
-  logic  [   SseWidth-1:0] sse_total;
+  logic         [SquareWidth-1:0] square_q    [LaneSamples];
+  logic         [   SseWidth-1:0] quad_q      [          4];
+  logic         [   SseWidth-1:0] beat_sse_q;
+  logic         [   SseWidth-1:0] sse_acc_q;
+  logic         [   SseWidth-1:0] sse_total;
+  logic         [  CostWidth-1:0] lambda_q;
+  logic         [  CostWidth-1:0] cost_acc_q;
+  logic         [  CostWidth-1:0] cost_total;
   /* verilator lint_off UNUSEDSIGNAL */
-  slot_t                   beat_slot;
-  slot_t                   final_slot;
+  slot_t                          lambda_slot;
+  slot_t                          beat_slot;
+  slot_t                          final_slot;
+  dy_rdo_job_t                    beat_job;
+  dy_rdo_rate_t                   beat_rate;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic  [   SseWidth-1:0] sse_final_q;
+  dy_rdo_rsp_t                    rsp_q;
 
-  assign beat_slot  = slot_q[PushDelay+2];
-  assign final_slot = slot_q[PushDelay+3];
+  assign lambda_slot = slot_q[PushDelay+1];
+  assign beat_slot   = slot_q[PushDelay+2];
+  assign final_slot  = slot_q[PushDelay+3];
 
   always_ff @(posedge clk_i) begin
     for (int idx = 0; idx < LaneSamples; idx++) begin
@@ -447,44 +464,52 @@ module dy_rdo_out
     beat_sse_q <= quad_q[0] + quad_q[1] + quad_q[2] + quad_q[3];
   end
 
-  assign sse_total = (beat_slot.first ? '0 : sse_acc_q) + beat_sse_q;
+  // The cost sum starts from the TU's lambda term, fetched a stage ahead, so
+  // the response leaves from a register. The SSE of a 32x32 TU stays below
+  // 2**32, so the sum equals the SSE plus the lambda term.
+  always_ff @(posedge clk_i) begin
+    if (lambda_slot.valid && lambda_slot.first) begin
+      lambda_q <= entry_rate_q[lambda_slot.entry].lambda_term;
+    end
+  end
+
+  assign sse_total  = (beat_slot.first ? '0 : sse_acc_q) + beat_sse_q;
+  assign cost_total = (beat_slot.first ? lambda_q : cost_acc_q) + CostWidth'(beat_sse_q);
+  assign beat_job   = entry_job_q[beat_slot.entry];
+  assign beat_rate  = entry_rate_q[beat_slot.entry];
 
   always_ff @(posedge clk_i) begin
     if (beat_slot.valid) begin
-      sse_acc_q <= sse_total;
+      sse_acc_q  <= sse_total;
+      cost_acc_q <= cost_total;
     end
+  end
+
+  // Response register
+  always_ff @(posedge clk_i) begin
     if (beat_slot.valid && beat_slot.last) begin
-      sse_final_q <= sse_total;
+      rsp_q.tile     <= beat_job.req.tile;
+      rsp_q.plane    <= beat_job.req.plane;
+      rsp_q.level    <= beat_job.req.level;
+      rsp_q.x4       <= beat_job.req.x4;
+      rsp_q.y4       <= beat_job.req.y4;
+      rsp_q.rdo_cand <= beat_job.req.rdo_cand;
+      rsp_q.epoch    <= beat_job.req.epoch;
+      rsp_q.sse      <= sse_total;
+      rsp_q.bits     <= beat_rate.bits;
+      rsp_q.cost     <= cost_total;
+      rsp_q.cbf      <= beat_rate.cbf;
     end
   end
 
-  // Response pushed straight from the final slot, because the result
-  // register of dy_rdo takes it
-  dy_rdo_rate_t final_rate;
-
-  assign final_rate = entry_rate_q[final_slot.entry];
-
-  always_comb begin
-    rsp_o.tile     = entry_job_q[final_slot.entry].req.tile;
-    rsp_o.plane    = entry_job_q[final_slot.entry].req.plane;
-    rsp_o.level    = entry_job_q[final_slot.entry].req.level;
-    rsp_o.x4       = entry_job_q[final_slot.entry].req.x4;
-    rsp_o.y4       = entry_job_q[final_slot.entry].req.y4;
-    rsp_o.rdo_cand = entry_job_q[final_slot.entry].req.rdo_cand;
-    rsp_o.epoch    = entry_job_q[final_slot.entry].req.epoch;
-    rsp_o.sse      = sse_final_q;
-    rsp_o.bits     = final_rate.bits;
-    rsp_o.cost     = CostWidth'(sse_final_q) + final_rate.lambda_term;
-    rsp_o.cbf      = final_rate.cbf;
-  end
-
+  assign rsp_o       = rsp_q;
   assign rsp_valid_o = final_slot.valid && final_slot.last;
-  assign rsp_entry = final_slot.entry;
+  assign rsp_entry   = final_slot.entry;
 
-  assign data_end = push_slot.valid && push_slot.last;
-  assign data_entry = push_slot.entry;
+  assign data_end    = push_slot.valid && push_slot.last;
+  assign data_entry  = push_slot.entry;
 
-  assign rsp_push = rsp_valid_o;
+  assign rsp_push    = rsp_valid_o;
 
   // ===========================================================================
   // Port schedule
@@ -509,6 +534,10 @@ module dy_rdo_out
   end
 
 `ifndef SYNTHESIS
+  a_cost_sum :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   rsp_valid_o |-> rsp_o.cost ==
+                   CostWidth'(rsp_o.sse) + entry_rate_q[final_slot.entry].lambda_term);
   a_start_when_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> ready_o);
   a_recon_aligned :

@@ -26,6 +26,7 @@ module dy_rdo_seq
 );
 
   typedef logic [IndexWidth-1:0] index_t;
+  typedef logic [IndexWidth+1:0] gap_t;
 
   logic      busy_q;
   dy_log2n_t log2n_q;
@@ -38,62 +39,122 @@ module dy_rdo_seq
   assign issue_last = busy_q && strip_q == block_last && block_q == block_last;
 
   // ===========================================================================
+  // Strip and block counters
+  // ===========================================================================
+
+  logic      busy_d;
+  dy_log2n_t log2n_d;
+  index_t    strip_d;
+  index_t    block_d;
+
+  always_comb begin
+    busy_d  = busy_q;
+    log2n_d = log2n_q;
+    strip_d = strip_q;
+    block_d = block_q;
+    if (start_i) begin
+      busy_d  = 1'b1;
+      log2n_d = log2n_i;
+      strip_d = '0;
+      block_d = '0;
+    end else if (busy_q) begin
+      busy_d  = !issue_last;
+      block_d = (block_q == block_last) ? '0 : block_q + 1'b1;
+      if (block_q == block_last) begin
+        strip_d = strip_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q  <= 1'b0;
+      log2n_q <= '0;
+      strip_q <= '0;
+      block_q <= '0;
+    end else begin
+      busy_q  <= busy_d;
+      log2n_q <= log2n_d;
+      strip_q <= strip_d;
+      block_q <= block_d;
+    end
+  end
+
+  // ===========================================================================
   // Gap after a larger TU
   // ===========================================================================
 
   // A smaller TU right after a larger one would load the transform before it
   // has drained its previous strip, so it waits out the difference in blocks,
   // scaled by GapScale.
-  logic [IndexWidth+1:0] gap_needed;
-  logic [IndexWidth+1:0] idle_q;
-  logic                  gap_ok;
-
-  always_comb begin
+  function automatic gap_t gap_of(input dy_log2n_t previous_log2n, input int next_log2n);
     int previous;
     int next;
-    previous   = 1 << (log2n_q - 2);
-    next       = 1 << (log2n_i - 2);
-    gap_needed = (previous > next) ? (IndexWidth + 2)'(int'(GapScale) * (previous - next)) : '0;
-    gap_ok     = busy_q ? (gap_needed == '0) : (int'(idle_q) + 1 >= int'(gap_needed));
+    previous = 1 << (previous_log2n - 2);
+    next     = 1 << (next_log2n - 2);
+    return (previous > next) ? gap_t'(int'(GapScale) * (previous - next)) : '0;
+  endfunction
+
+  gap_t idle_q;
+  gap_t idle_d;
+
+  always_comb begin
+    idle_d = idle_q;
+    if (busy_q) begin
+      idle_d = '0;
+    end else if (idle_q != '1) begin
+      idle_d = idle_q + 1'b1;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       idle_q <= '1;
-    end else if (busy_q) begin
-      idle_q <= '0;
-    end else if (idle_q != '1) begin
-      idle_q <= idle_q + 1'b1;
+    end else begin
+      idle_q <= idle_d;
     end
   end
 
-  assign ready_o = (!busy_q || issue_last) && gap_ok;
+  // ===========================================================================
+  // Readiness for each TU size
+  // ===========================================================================
 
-  // ===========================================================================
-  // Strip and block counters
-  // ===========================================================================
+  // The gap rule is evaluated on the next state for every size and
+  // registered, so that log2n_i only selects a flop on its way to ready_o.
+  // Every size is ready out of reset, because the idle count starts full.
+  index_t              block_last_d;
+  logic                issue_last_d;
+  logic   [MaxLog2n:2] size_ready_d;
+  logic   [MaxLog2n:2] size_ready_q;
+
+  assign block_last_d = index_t'((1 << (log2n_d - 2)) - 1);
+  assign issue_last_d = busy_d && strip_d == block_last_d && block_d == block_last_d;
+
+  always_comb begin
+    for (int size = 2; size <= int'(MaxLog2n); size++) begin
+      gap_t gap_needed;
+      logic gap_ok;
+      gap_needed         = gap_of(log2n_d, size);
+      gap_ok             = busy_d ? (gap_needed == '0) : (int'(idle_d) + 1 >= int'(gap_needed));
+      size_ready_d[size] = (!busy_d || issue_last_d) && gap_ok;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      busy_q  <= 1'b0;
-      strip_q <= '0;
-      block_q <= '0;
-    end else if (start_i) begin
-      busy_q  <= 1'b1;
-      strip_q <= '0;
-      block_q <= '0;
-    end else if (busy_q) begin
-      busy_q  <= !issue_last;
-      block_q <= (block_q == block_last) ? '0 : block_q + 1'b1;
-      if (block_q == block_last) begin
-        strip_q <= strip_q + 1'b1;
-      end
+      size_ready_q <= '1;
+    end else begin
+      size_ready_q <= size_ready_d;
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (start_i) begin
-      log2n_q <= log2n_i;
+  // A size outside the stage is never ready
+  always_comb begin
+    ready_o = 1'b0;
+    for (int size = 2; size <= int'(MaxLog2n); size++) begin
+      if (int'(log2n_i) == size) begin
+        ready_o = size_ready_q[size];
+      end
     end
   end
 
@@ -105,8 +166,24 @@ module dy_rdo_seq
   assign last_o       = issue_last;
 
 `ifndef SYNTHESIS
+  // Gap rule on the present state
+  logic ready_now;
+
+  always_comb begin
+    gap_t gap_needed;
+    gap_needed = gap_of(log2n_q, int'(log2n_i));
+    ready_now = (!busy_q || issue_last) &&
+                (busy_q ? (gap_needed == '0) : (int'(idle_q) + 1 >= int'(gap_needed)));
+  end
+
+  a_ready_registered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   log2n_i >= 4'd2 && log2n_i <= 4'(MaxLog2n) |-> ready_o == ready_now);
   a_start_when_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> ready_o);
+  a_ready_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   start_i |-> log2n_i >= 4'd2 && log2n_i <= 4'(MaxLog2n));
 `endif
 
 endmodule
