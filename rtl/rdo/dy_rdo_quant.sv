@@ -32,29 +32,32 @@ module dy_rdo_quant
 
   localparam int unsigned QuantScaleWidth = 15;
   localparam int unsigned ScaleLowWidth = 8;
+  localparam int unsigned LowWidth = CoefWidth + ScaleLowWidth;
+  localparam int unsigned HighWidth = CoefWidth + QuantScaleWidth - ScaleLowWidth;
   localparam int unsigned ScaledWidth = 31;
   localparam int unsigned LevelScaleWidth = 7;
   localparam int unsigned QuantRound = 171;
 
   // The dequantizer shifts left by qP / 6 + 4 - bdShift + DequantGuard, which
   // is never negative for TUs up to 32x32, and takes the guard bits off after.
+  // Its rounding offset for the right shift is the top guard bit after the
+  // left shift, so it is added there.
   localparam int unsigned DequantGuard = 6;
   localparam int unsigned UpShiftWidth = 4;
   localparam int unsigned MaxUpShift = 15;
-  localparam int unsigned DequantRoundWidth = DequantGuard;
   localparam int unsigned ProductWidth = CoefWidth + LevelScaleWidth + 1;
   localparam int unsigned ShiftedWidth = ProductWidth + MaxUpShift;
   localparam int unsigned ValueWidth = ShiftedWidth - DequantGuard;
 
   typedef struct packed {
-    logic                         valid;
-    logic [QuantScaleWidth-1:0]   quant_scale;
-    logic [ScaledWidth-1:0]       offset;
-    logic [4:0]                   qbits;
-    logic [LevelScaleWidth-1:0]   level_scale;
-    logic [UpShiftWidth-1:0]      up_shift;
-    logic [DequantRoundWidth-1:0] dequant_round;
-    meta_t                        meta;
+    logic                       valid;
+    logic [QuantScaleWidth-1:0] quant_scale;
+    logic [ScaledWidth-1:0]     offset;
+    logic [4:0]                 qbits;
+    logic [LevelScaleWidth-1:0] level_scale;
+    logic [UpShiftWidth-1:0]    up_shift;
+    logic                       dequant_round;
+    meta_t                      meta;
   } ctrl_t;
 
   // ===========================================================================
@@ -81,8 +84,7 @@ module dy_rdo_quant
     ctrl_in.qbits = 5'(qbits);
     ctrl_in.level_scale = LevelScale[qp_mod];
     ctrl_in.up_shift = UpShiftWidth'(up_shift);
-    ctrl_in.dequant_round = (up_shift < int'(DequantGuard)) ?
-        DequantRoundWidth'((1 << (DequantGuard - 1)) >> up_shift) : '0;
+    ctrl_in.dequant_round = (up_shift < int'(DequantGuard));
     ctrl_in.meta = meta_i;
   end
 
@@ -107,8 +109,8 @@ module dy_rdo_quant
     logic                           neg_q;
     logic        [   CoefWidth-1:0] folded_q;
     logic                           neg2_q;
-    logic        [ ScaledWidth-1:0] low_q;
-    logic        [ ScaledWidth-1:0] high_q;
+    logic        [    LowWidth-1:0] low_q;
+    logic        [   HighWidth-1:0] high_q;
     logic                           neg3_q;
     logic        [ ScaledWidth-1:0] biased_q;
     logic        [ ScaledWidth-1:0] quotient;
@@ -125,20 +127,20 @@ module dy_rdo_quant
     end
 
     // Scale in two partial products
-    // The magnitude is the inverted value plus one, so a negative value adds
-    // one more copy of the scale. The product is split to fit the cycle.
     always_ff @(posedge clk_i) begin
-      low_q <= ScaledWidth'(folded_q) * ScaledWidth'(ctrl_q[0].quant_scale[ScaleLowWidth-1:0]) +
-          (neg_q ? ScaledWidth'(ctrl_q[0].quant_scale) : '0) + ctrl_q[0].offset;
-      high_q <= ScaledWidth'(folded_q) *
-          ScaledWidth'(ctrl_q[0].quant_scale[QuantScaleWidth-1:ScaleLowWidth]);
+      low_q <= LowWidth'(folded_q) * LowWidth'(ctrl_q[0].quant_scale[ScaleLowWidth-1:0]);
+      high_q <= HighWidth'(folded_q) *
+          HighWidth'(ctrl_q[0].quant_scale[QuantScaleWidth-1:ScaleLowWidth]);
       neg2_q <= neg_q;
     end
 
-    // Partial product sum
+    // Partial product sum and offset
+    // The magnitude is the inverted value plus one, so a negative value adds
+    // one more copy of the scale
     always_ff @(posedge clk_i) begin
-      biased_q <= (high_q << ScaleLowWidth) + low_q;
-      neg3_q   <= neg2_q;
+      biased_q <= (ScaledWidth'(high_q) << ScaleLowWidth) + ScaledWidth'(low_q) +
+          (neg2_q ? ScaledWidth'(ctrl_q[1].quant_scale) : '0) + ctrl_q[1].offset;
+      neg3_q <= neg2_q;
     end
 
     // Shift by qbits, clip and sign
@@ -156,10 +158,9 @@ module dy_rdo_quant
           level_o[idx]
       )) * $signed(
           ProductWidth'(ctrl_q[QuantLatency-1].level_scale)
-      ) + $signed(
-          ProductWidth'(ctrl_q[QuantLatency-1].dequant_round)
       );
-      shifted_q <= ShiftedWidth'(product_q) <<< ctrl_q[QuantLatency].up_shift;
+      shifted_q <= (ShiftedWidth'(product_q) <<< ctrl_q[QuantLatency].up_shift) +
+          (ShiftedWidth'(ctrl_q[QuantLatency].dequant_round) << (DequantGuard - 1));
     end
 
     assign value = ValueWidth'(shifted_q >>> DequantGuard);
