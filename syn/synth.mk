@@ -9,9 +9,8 @@
 # whole design is timed by the link of the unit netlists (make sta-top),
 # the last step of make synth.
 SYNTH_VARIANT ?= 10b
-SYNTH_PARTS   ?= dy_neighbor_own dy_nbr_refs dy_qt_tile dy_qt_tile_1 dy_qt_tile_2 dy_qt_tile_3 \
+SYNTH_PARTS   ?= dy_nbr_refs dy_neighbor_own dy_qt_tile dy_qt_tile_1 dy_qt_tile_2 dy_qt_tile_3 \
                  dy_pred_own dy_pred_array dy_quadtree_own \
-                 dy_nbr_slot_8 dy_nbr_slot_16 dy_nbr_slot_32 dy_nbr_slot_64 \
                  dy_rdo_fast dy_rdo_dct_fwd32 dy_rdo_dct_inv32 \
                  dy_rdo_xform_fwd32 dy_rdo_xform_inv32 dy_rdo_xform_fwd8 dy_rdo_xform_inv8 \
                  dy_rdo_quant dy_rdo_rate_small dy_rdo_rate_large \
@@ -75,10 +74,13 @@ synth_module_dy_pred_own         = dy_pred
 synth_blackboxes_dy_pred_own     = dy_pred_array
 synth_memory_bits_dy_pred_own    = 4864
 synth_module_dy_neighbor_own     = dy_neighbor
-synth_blackboxes_dy_neighbor_own = dy_nbr_slot
-# The reference logic alone keeps its hierarchy, because its flat run stopped
-# in ABC at the time limit. The neighbor manager's own logic runs flat, which
-# takes less time and gives fewer cells than the hierarchical run.
+synth_blackboxes_dy_neighbor_own = dy_nbr_refs
+
+# The neighbor manager's reference logic is a part of its own, with its
+# reference slots inside. A black box takes the ports of its module's default
+# parameters, so with the slots as black boxes the own-logic run cut every
+# slot port to the 80 bits of span 8. The reference logic keeps its
+# hierarchy, because its flat run stopped in ABC at the time limit.
 synth_hier_dy_nbr_refs           = 1
 
 # Parts of the RDO datapath: the butterfly engines and transforms of each size
@@ -152,8 +154,7 @@ synth_hier_dy_rdo_lane_large     = 1
 # The 4x4 fast path, kept hierarchical because its flat run stops in ABC
 synth_hier_dy_rdo_fast           = 1
 
-# Parts that only the joined unit netlists of make sta-top need: tiles 1 to
-# 3 of the quadtree, and the neighbor manager's reference slots of each span
+# Tiles 1 to 3 of the quadtree
 synth_module_dy_qt_tile_1        = dy_qt_tile
 synth_params_dy_qt_tile_1        = Tile 1
 synth_hier_dy_qt_tile_1          = 1
@@ -163,14 +164,6 @@ synth_hier_dy_qt_tile_2          = 1
 synth_module_dy_qt_tile_3        = dy_qt_tile
 synth_params_dy_qt_tile_3        = Tile 3
 synth_hier_dy_qt_tile_3          = 1
-synth_module_dy_nbr_slot_8       = dy_nbr_slot
-synth_params_dy_nbr_slot_8       = Span 8
-synth_module_dy_nbr_slot_16      = dy_nbr_slot
-synth_params_dy_nbr_slot_16      = Span 16
-synth_module_dy_nbr_slot_32      = dy_nbr_slot
-synth_params_dy_nbr_slot_32      = Span 32
-synth_module_dy_nbr_slot_64      = dy_nbr_slot
-synth_params_dy_nbr_slot_64      = Span 64
 
 # Two flop arrays exceed the flow's 4,096-bit guard on inferred memories. The
 # pruner accumulates the 8x8 histograms of two buffers in 2 x 2,432 bits with
@@ -319,7 +312,8 @@ size-%:
 # synth run folder per unit, and a unit whose run is <unit>_parts is joined
 # from its parts first. A module defined in two netlists fails the run,
 # because the link would silently keep one of them. OpenSTA runs under
-# STA_TOP_MEMORY kB of virtual memory, 9 GB while a layout runs beside it.
+# STA_TOP_MEMORY kB of virtual memory, the limit of one synthesis run, which
+# it needs for the whole design (it ran out at 9 GB).
 # Units named in STA_TOP_OPEN are left as empty cells, paths through them
 # are not timed, and the run then fails as incomplete after its report. A
 # path between units below STA_MARGIN ps also fails the run, as does any
@@ -329,7 +323,7 @@ STA_TOP_OPEN   ?=
 STA_TOP_LINKED  = $(filter-out $(STA_TOP_OPEN),$(STA_TOP_UNITS))
 STA_SYNTH_DIR  ?= $(BUILD)/synth
 STA_TOP_DIR    := $(BUILD)/sta_top
-STA_TOP_MEMORY ?= 9000000
+STA_TOP_MEMORY ?= $(SYNTH_MEMORY)
 STA_MARGIN     ?= 174
 sta_top_run_dy_quadtree ?= dy_quadtree_parts
 sta_top_run_dy_pred     ?= dy_pred_parts
@@ -436,22 +430,14 @@ pred-parts:
 	  array__ dy_pred_array=pred_array
 	cat $(addprefix $(call parts_dir,dy_pred)/,own.v array.v) > $(call parts_dir,dy_pred)/1_2_yosys.v
 
-# Neighbor manager: the own logic and one run per slot span. Luma level l
-# holds slots of span 8 << l, and both chroma slots have span 32.
-NBR_SLOT_SPANS := 8 16 32 64
-
+# Neighbor manager: the own logic and the reference logic with its slots
 nbr-parts:
 	rm -rf $(call parts_dir,dy_neighbor) && mkdir -p $(call parts_dir,dy_neighbor)
 	$(rename) $(call part_netlist,dy_neighbor_own,dy_neighbor) $(call parts_dir,dy_neighbor)/own.v nbr__ \
-	  dy_neighbor=dy_neighbor 'dy_nbr_slot@g_luma[0]=nbr_slot_8' 'dy_nbr_slot@g_luma[1]=nbr_slot_16' \
-	  'dy_nbr_slot@g_luma[2]=nbr_slot_32' 'dy_nbr_slot@g_luma[3]=nbr_slot_64' \
-	  'dy_nbr_slot@g_chroma=nbr_slot_32'
-	for span in $(NBR_SLOT_SPANS); do \
-	  $(rename) $(call part_netlist,dy_nbr_slot_$$span,dy_nbr_slot) $(call parts_dir,dy_neighbor)/slot_$$span.v \
-	    slot$${span}__ dy_nbr_slot=nbr_slot_$$span || exit 1; \
-	done
-	cat $(call parts_dir,dy_neighbor)/own.v $(foreach span,$(NBR_SLOT_SPANS),$(call parts_dir,dy_neighbor)/slot_$(span).v) \
-	  > $(call parts_dir,dy_neighbor)/1_2_yosys.v
+	  dy_neighbor=dy_neighbor 'dy_nbr_refs@u_refs=nbr_refs'
+	$(rename) $(call part_netlist,dy_nbr_refs,dy_nbr_refs) $(call parts_dir,dy_neighbor)/refs.v refs__ \
+	  dy_nbr_refs=nbr_refs
+	cat $(addprefix $(call parts_dir,dy_neighbor)/,own.v refs.v) > $(call parts_dir,dy_neighbor)/1_2_yosys.v
 
 # RDO datapath: the own logic, each lane's own logic, its three stages, the
 # 4x4 fast path of the small lane, and the 32-point engines that the large

@@ -78,6 +78,12 @@ elif [ "$status" -ne 0 ] || [ ! -s "$results/1_2_yosys.v" ]; then
   fail "flow error $status ($usage), see $dir/flow.log"
 fi
 
+# A black box takes the ports of its module's default parameters, and the
+# elaboration cuts a wider connection to them without an error
+if grep -q "Resizing cell port" "$dir/flow.log"; then
+  fail "cell ports cut to the width of their module ($usage), see $dir/flow.log"
+fi
+
 # =============================================================================
 # Timing
 # =============================================================================
