@@ -107,7 +107,7 @@ module dy_rdo_quant
 
   for (genvar idx = 0; idx < BlkSize; idx++) begin : gen_coef
     logic                           neg_q;
-    logic        [   CoefWidth-1:0] folded_q;
+    logic        [   CoefWidth-1:0] absolute_q;
     logic                           neg2_q;
     logic        [    LowWidth-1:0] low_q;
     logic        [   HighWidth-1:0] high_q;
@@ -120,27 +120,25 @@ module dy_rdo_quant
     logic signed [  ValueWidth-1:0] value;
     logic        [   CoefWidth-1:0] clipped_q;
 
-    // Sign and inverted magnitude
+    // Sign and absolute value
+    // The absolute value of -32768 fills all 16 bits unsigned
     always_ff @(posedge clk_i) begin
-      neg_q    <= coef_i[idx][CoefWidth-1];
-      folded_q <= coef_i[idx] ^ {CoefWidth{coef_i[idx][CoefWidth-1]}};
+      neg_q      <= coef_i[idx][CoefWidth-1];
+      absolute_q <= coef_i[idx][CoefWidth-1] ? -coef_i[idx] : coef_i[idx];
     end
 
     // Scale in two partial products
     always_ff @(posedge clk_i) begin
-      low_q <= LowWidth'(folded_q) * LowWidth'(ctrl_q[0].quant_scale[ScaleLowWidth-1:0]);
-      high_q <= HighWidth'(folded_q) *
+      low_q <= LowWidth'(absolute_q) * LowWidth'(ctrl_q[0].quant_scale[ScaleLowWidth-1:0]);
+      high_q <= HighWidth'(absolute_q) *
           HighWidth'(ctrl_q[0].quant_scale[QuantScaleWidth-1:ScaleLowWidth]);
       neg2_q <= neg_q;
     end
 
     // Partial product sum and offset
-    // The magnitude is the inverted value plus one, so a negative value adds
-    // one more copy of the scale
     always_ff @(posedge clk_i) begin
-      biased_q <= (ScaledWidth'(high_q) << ScaleLowWidth) + ScaledWidth'(low_q) +
-          (neg2_q ? ScaledWidth'(ctrl_q[1].quant_scale) : '0) + ctrl_q[1].offset;
-      neg3_q <= neg2_q;
+      biased_q <= (ScaledWidth'(high_q) << ScaleLowWidth) + ScaledWidth'(low_q) + ctrl_q[1].offset;
+      neg3_q   <= neg2_q;
     end
 
     // Shift by qbits, clip and sign

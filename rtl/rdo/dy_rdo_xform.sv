@@ -257,9 +257,12 @@ module dy_rdo_xform
 
   logic [BlkSize-1:0][AccWidth-1:0] selected;
 
+  // Exactly one candidate matches the size and output cycle, so the select is
+  // an AND-OR of one-hot picks rather than a priority chain
   for (genvar slot = 0; slot < BlkSize; slot++) begin : gen_select
     logic [NumCandidates-1:0][AccWidth-1:0] candidate;
     logic [NumCandidates-1:1]               hit;
+    logic [NumCandidates-1:0]               pick;
 
     for (genvar index = 0; index < NumCandidates; index++) begin : gen_candidate
       localparam int Size = candidate_size(index);
@@ -276,12 +279,12 @@ module dy_rdo_xform
       end
     end
 
+    assign pick = {hit, ~|hit};
+
     always_comb begin
-      selected[slot] = candidate[0];
-      for (int index = 1; index < NumCandidates; index++) begin
-        if (hit[index]) begin
-          selected[slot] = candidate[index];
-        end
+      selected[slot] = '0;
+      for (int index = 0; index < NumCandidates; index++) begin
+        selected[slot] |= candidate[index] & {AccWidth{pick[index]}};
       end
     end
   end
