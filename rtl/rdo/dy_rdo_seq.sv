@@ -126,6 +126,7 @@ module dy_rdo_seq
   logic                issue_last_d;
   logic   [MaxLog2n:2] size_ready_d;
   logic   [MaxLog2n:2] size_ready_q;
+  logic                all_ready_q;
 
   assign block_last_d = index_t'((1 << (log2n_d - 2)) - 1);
   assign issue_last_d = busy_d && strip_d == block_last_d && block_d == block_last_d;
@@ -143,20 +144,28 @@ module dy_rdo_seq
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       size_ready_q <= '1;
+      all_ready_q  <= 1'b1;
     end else begin
       size_ready_q <= size_ready_d;
+      all_ready_q  <= &size_ready_d;
     end
   end
 
-  // A size outside the stage is never ready
+  // While every size is ready, ready_o does not depend on log2n_i, so an
+  // idle stage reports ready even while its job port is still unknown. A
+  // size outside the stage is ready only then.
+  logic size_ready;
+
   always_comb begin
-    ready_o = 1'b0;
+    size_ready = 1'b0;
     for (int size = 2; size <= int'(MaxLog2n); size++) begin
       if (int'(log2n_i) == size) begin
-        ready_o = size_ready_q[size];
+        size_ready = size_ready_q[size];
       end
     end
   end
+
+  assign ready_o      = all_ready_q || size_ready;
 
   assign busy_o       = busy_q;
   assign log2n_o      = log2n_q;
