@@ -71,3 +71,13 @@ export CORE_ASPECT_RATIO  = 1
 export CORE_MARGIN        = 2
 export PLACE_DENSITY_LB_ADDON ?= 0.20
 export SKIP_LAST_GASP     = 1
+
+# Clock tree
+# The clock pin sits at the middle of the bottom edge, and the tree is built
+# from BUFx12f in clusters of up to 30 sinks. The platform's BUFx24 and the
+# smaller clusters give about 60 ps more insertion delay, which the hold
+# checks of the input ports' minimum delays then charge to hold buffers.
+export PRE_IO_PLACEMENT_TCL = $(DY_SYN_DIR)/pnr_pins.tcl
+export CTS_BUF_LIST         = BUFx12f_ASAP7_75t_R
+export CTS_CLUSTER_SIZE     = 30
+export CTS_CLUSTER_DIAMETER = 80
