@@ -2,27 +2,55 @@
 # pnr.mk : layout of the units through the OpenROAD flow
 # =============================================================================
 
-PNR_UNITS ?= dy_regs dy_sched dy_packer dy_fetch
-PNR_DIR   := $(BUILD)/pnr
-PNR_CORES ?= 2
+# Every unit of the design, each laid out whole or in the parts listed
+# below. A unit above what one layout on this machine can take is laid out
+# in the parts of its synthesis runs (syn/synth.mk), with the same
+# parameters. A part whose submodules have runs of their own is laid out
+# with their instances removed and their pins as ports (syn/pnr_evert.tcl).
+# A run whose synthesized netlist exceeds PNR_MAX_CELLS stops there and
+# fails.
+PNR_UNITS     ?= dy_regs dy_sched dy_packer dy_fetch dy_pruner dy_neighbor dy_pred dy_quadtree dy_rdo
+PNR_DIR       := $(BUILD)/pnr
+PNR_CORES     ?= 2
+PNR_MAX_CELLS ?= 70000
+PNR_SUMMARY    = $(PNR_DIR)/summary.txt
 
-pnr_utilization_dy_regs   = 30
-pnr_utilization_dy_sched  = 40
-pnr_utilization_dy_packer = 40
-pnr_utilization_dy_fetch  = 40
+pnr_runs_dy_neighbor = dy_nbr_slot_8 dy_nbr_slot_16 dy_nbr_slot_32 dy_nbr_slot_64 dy_neighbor_own
+pnr_runs_dy_pred     = dy_pred_array dy_pred_own
+pnr_runs_dy_quadtree = dy_qt_tile dy_qt_tile_1 dy_qt_tile_2 dy_qt_tile_3 dy_quadtree_own
+pnr_runs_dy_rdo      = dy_rdo_fast dy_rdo_load_small dy_rdo_col_small dy_rdo_out_small \
+                       dy_rdo_load_large dy_rdo_col_large dy_rdo_out_large \
+                       dy_rdo_lane_small_own dy_rdo_lane_large_own dy_rdo_own
+pnr_runs_of          = $(or $(pnr_runs_$(1)),$(1))
+PNR_RUNS             = $(foreach unit,$(PNR_UNITS),$(call pnr_runs_of,$(unit)))
+
+# Settings per run that differ from syn/config.mk
+pnr_utilization_dy_regs = 30
+
+# The fetch's 76 macros are placed in arrays. With halos of 2 um the
+# channels between them hold no rows, and a repeater that the flow puts on a
+# net across an array cannot be legalized. Halos of 4 um leave rows there.
+pnr_halo_dy_fetch       = 4 4
 
 .PHONY: pnr reset-check
 
+# Every run goes on after a failed one, and make pnr fails if any run failed
+# or missed
 pnr:
-	@for unit in $(PNR_UNITS); do $(MAKE) --no-print-directory pnr-$$unit; done; \
-	  status=0; for unit in $(PNR_UNITS); do \
-	    bash syn/pnr_report.sh $(PNR_DIR)/$$unit $$unit || status=1; \
-	  done; exit $$status
+	@for run in $(PNR_RUNS); do $(MAKE) --no-print-directory pnr-$$run; done; \
+	  { $(foreach unit,$(PNR_UNITS),echo "$(unit):"; \
+	    $(foreach run,$(call pnr_runs_of,$(unit)),\
+	      cat $(PNR_DIR)/$(run)/summary.txt 2>/dev/null || printf '%-24s FAILED  no summary\n' $(run);)) \
+	  } > $(PNR_SUMMARY); \
+	  echo "Summary in $(PNR_SUMMARY)"; cat $(PNR_SUMMARY); \
+	  ! grep -q "FAILED\|VIOLATED" $(PNR_SUMMARY)
 
 pnr-%:
-	@test -n "$(FLOW_HOME)" || { echo "pnr-$*: FLOW_HOME is not set"; exit 1; }
-	NUM_CORES=$(PNR_CORES) PNR_UTILIZATION=$(pnr_utilization_$*) bash syn/pnr_run.sh $*
-	bash syn/pnr_report.sh $(PNR_DIR)/$* $*
+	@test -n "$(FLOW_HOME)" || { printf '%-24s FAILED  FLOW_HOME is not set\n' $*; exit 1; }
+	NUM_CORES=$(PNR_CORES) PNR_MAX_CELLS=$(PNR_MAX_CELLS) PNR_UTILIZATION=$(pnr_utilization_$*) \
+	  PNR_HALO="$(pnr_halo_$*)" PNR_PARAMS="$(synth_params_$*)" PNR_MEMORY_BITS=$(synth_memory_bits_$*) \
+	  PNR_HIER=$(or $(synth_hier_$*),0) PNR_BLACKBOXES="$(synth_blackboxes_$*)" bash syn/pnr_run.sh $* $(call synth_module,$*); \
+	  bash syn/pnr_report.sh $(PNR_DIR)/$* $* $(call synth_module,$*)
 
 # =============================================================================
 # Netlist reset check

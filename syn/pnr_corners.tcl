@@ -14,8 +14,9 @@ set report [open $::env(REPORTS_DIR)/7_corners.rpt w]
 # Slack per corner
 # =============================================================================
 
-# Worst and total negative slack over every endpoint of the corner. A search
-# frees the path ends of the one before it, so each slack is read at once.
+# Worst slack, and the total negative slack and count of the endpoints below
+# zero, over every endpoint of the corner. A search frees the path ends of
+# the one before it, so each slack is read at once.
 proc corner_slack {scene delay} {
   set worst [find_timing_paths -path_delay $delay -scenes $scene \
       -group_path_count 1 -endpoint_path_count 1 -sort_by_slack]
@@ -27,11 +28,15 @@ proc corner_slack {scene delay} {
   set failing [find_timing_paths -path_delay $delay -scenes $scene \
       -group_path_count 1000000 -endpoint_path_count 1 -slack_max 0.0]
   set total 0.0
+  set count 0
   foreach path_end $failing {
-    set total [expr {$total + [$path_end slack]}]
+    if {[$path_end slack] < 0.0} {
+      set total [expr {$total + [$path_end slack]}]
+      incr count
+    }
   }
   return [list [format %.1f [expr {$worst_slack * 1e12}]] \
-      [format %.1f [expr {$total * 1e12}]] [llength $failing]]
+      [format %.1f [expr {$total * 1e12}]] $count]
 }
 
 foreach corner $::env(CORNERS) {
@@ -59,4 +64,26 @@ foreach inst [$block getInsts] {
 
 puts $report [format "core area %.1f um2" $core_area]
 puts $report [format "macros %d" $macros]
+
+# =============================================================================
+# Routing
+# =============================================================================
+
+# A signal net with two or more pins and no wire is unrouted. The router's
+# own check (design_is_routed) must agree.
+set unrouted 0
+foreach net [$block getNets] {
+  if {[$net isSpecial] || [$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+    continue
+  }
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted
+  }
+}
+
+puts $report [format "unrouted nets %d" $unrouted]
+puts $report [format "routed %s" [expr {[design_is_routed] ? "yes" : "no"}]]
 close $report
