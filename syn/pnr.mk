@@ -8,7 +8,8 @@
 # parameters. A part whose submodules have runs of their own is laid out
 # with their instances removed and their pins as ports (syn/pnr_evert.tcl).
 # A run whose synthesized netlist exceeds PNR_MAX_CELLS stops there and
-# fails.
+# fails. About 60,000 ASAP7 cells take 18 GB in detailed routing, so 70,000
+# is near what the 24 GB machine holds with nothing else running.
 PNR_UNITS     ?= dy_regs dy_sched dy_packer dy_fetch dy_pruner dy_neighbor dy_pred dy_quadtree dy_rdo
 PNR_DIR       := $(BUILD)/pnr
 PNR_CORES     ?= 2
