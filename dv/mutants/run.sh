@@ -5,8 +5,9 @@
 # Usage: dv/mutants/run.sh [UNIT...], MUTANT_IDS selects rows by id
 # Reads dv/mutants/mutants.tsv (id, unit, file, line, old, new, tests). The
 # tests column is a comma-separated list of "bench test seed" or "test seed",
-# for example "unit-rdo-8b dr10 4, sweep 1, tb-8b smoke 1". The mutated line
-# is found by its old text, nearest to the recorded line. Each mutant is
+# for example "unit-rdo-8b dr10 4, sweep 1, tb-8b smoke 1". The old text
+# must stand on the recorded line, and a row whose text has moved fails the
+# run with the lines where the text now stands. Each mutant is
 # applied to a copy of the tree under build/mutants/, either its own copy or
 # the shared copy in which it sits behind a switch, each bench is built once
 # there, and the tests run in order until one kills. A failing test, the
@@ -71,14 +72,23 @@ bench_build() {
   esac
 }
 
-# Line of the old text in the tree, nearest to the recorded number
+# The recorded line when it holds the old text. Taking the nearest match
+# instead would put a row whose code moved on another line with the same
+# text, such as the other instance of a repeated parameter list, so the
+# table must follow the code.
 find_line() {
   local file=$1 line=$2 old=$3
   [[ -f "$file" ]] || return 0
   awk -v old="$old" -v want="$line" '
+    NR == want { text = $0; sub(/^[ \t]+/, "", text); if (text == old) print NR; exit }' "$file"
+}
+
+# Every line that holds the old text
+text_lines() {
+  local file=$1 old=$2
+  awk -v old="$old" '
     { text = $0; sub(/^[ \t]+/, "", text) }
-    text == old { d = NR - want; if (d < 0) d = -d; if (best == "" || d < bestd) { best = NR; bestd = d } }
-    END { print best }' "$file"
+    text == old { printf "%s%d", sep, NR; sep = " " }' "$file"
 }
 
 run_one() {
@@ -92,10 +102,16 @@ run_one() {
     return
   fi
 
-  local found
+  local found elsewhere where
   found=$(find_line "$file" "$line" "$old")
   if [[ -z "$found" ]]; then
-    echo "$id gone (old text no longer in $file)" > "$results/$id"
+    elsewhere=$(text_lines "$file" "$old")
+    if [[ -n "$elsewhere" ]]; then
+      [[ "$elsewhere" == *" "* ]] && where="lines $elsewhere" || where="line $elsewhere"
+      echo "$id moved (old text not on line $line of $file, found on $where)" > "$results/$id"
+    else
+      echo "$id gone (old text no longer in $file)" > "$results/$id"
+    fi
     return
   fi
 
@@ -360,6 +376,7 @@ excused=0
 unresolved=0
 equivalent=0
 gone=0
+moved=0
 broken=0
 for result in $(ls "$results" | sort -V); do
   read -r id outcome detail < "$results/$result"
@@ -392,6 +409,10 @@ for result in $(ls "$results" | sort -V); do
       gone=$((gone + 1))
       echo "$id GONE $detail, the row must be replaced by a new draw"
       ;;
+    moved)
+      moved=$((moved + 1))
+      echo "$id MOVED $detail, the row's line must name the line that now does its job"
+      ;;
     present)
       echo "$id present ($detail)"
       ;;
@@ -406,5 +427,5 @@ if [[ $waived_count -gt $max_waived ]]; then
   echo "survivors.list waives $waived_count rows, at most $max_waived may be waived"
   broken=$((broken + 1))
 fi
-echo "mutants: $killed killed, $equivalent proved equivalent, $excused waived survivors, $unresolved open survivors, $survived unlisted survivors, $gone gone, $broken not run or failed"
-[[ $survived -eq 0 && $gone -eq 0 && $broken -eq 0 ]]
+echo "mutants: $killed killed, $equivalent proved equivalent, $excused waived survivors, $unresolved open survivors, $survived unlisted survivors, $gone gone, $moved moved, $broken not run or failed"
+[[ $survived -eq 0 && $gone -eq 0 && $moved -eq 0 && $broken -eq 0 ]]
