@@ -16,8 +16,7 @@ SYNTH_PARTS   ?= dy_nbr_refs dy_neighbor_own dy_qt_tile dy_qt_tile_1 dy_qt_tile_
                  dy_rdo_quant dy_rdo_rate_small dy_rdo_rate_large \
                  dy_rdo_load_small dy_rdo_col_small dy_rdo_out_small \
                  dy_rdo_load_large dy_rdo_col_large dy_rdo_out_large \
-                 dy_rdo_lane_small_own dy_rdo_lane_large_own dy_rdo_own \
-                 dy_rdo_lane_small dy_rdo_lane_large
+                 dy_rdo_lane_small_own dy_rdo_lane_large_own dy_rdo_own
 SYNTH_UNITS   ?= dy_pruner dy_fetch dy_packer dy_regs dy_sched
 SYNTH_RUNS    ?= $(SYNTH_PARTS) $(SYNTH_UNITS)
 SYNTH_JOBS    ?= 2
@@ -143,7 +142,9 @@ synth_blackboxes_dy_rdo_lane_large_own = dy_rdo_load dy_rdo_col dy_rdo_out dy_rd
 synth_module_dy_rdo_own          = dy_rdo
 synth_blackboxes_dy_rdo_own      = dy_rdo_lane
 
-# Each lane whole, with the fast path inside
+# Each lane whole, with the fast path inside. These runs are not in make
+# synth: the large lane holds eight 32-point engines (about 900,000 cells),
+# and both lanes are timed as their own logic and stages in the join.
 synth_module_dy_rdo_lane_small   = dy_rdo_lane
 synth_params_dy_rdo_lane_small   = LargeLane 0
 synth_hier_dy_rdo_lane_small     = 1
