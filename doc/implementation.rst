@@ -38,8 +38,11 @@ reset pins and at the port gating of the top. Both are timed in layout.
 2 Synthesis
 ===========
 
-``make synth`` runs the flow's synthesis of every unit alone and times the
-netlist at the slow corner with ``syn/sta.tcl``. Each run has a limit of 2,400 s and 12 GB of virtual
+``make synth`` runs the flow's synthesis of every unit, or of its parts
+where the unit is too large for one run, two runs at a time
+(``SYNTH_JOBS``), times each netlist at the slow corner with
+``syn/sta.tcl``, and then times the whole design by the link of those
+netlists (``make sta-top``). Each run has a limit of 2,400 s and 12 GB of virtual
 memory, and a run that reaches either fails. ``make synth-<run>`` runs one,
 and ``SYNTH_TIMEOUT`` and ``SYNTH_MEMORY`` raise the limits. The part runs
 of sections 6.1 and 6.5 used 2,400 s to 5,400 s and 11 to 12 GB. Yosys runs with a 1 GB
@@ -231,7 +234,13 @@ Setting                     Value                       Reason
 ``CORE_ASPECT_RATIO``       1
 ``CORE_MARGIN``             2 µm
 ``PLACE_DENSITY_LB_ADDON``  0.20
-``MACRO_PLACE_HALO``        2 µm × 2 µm                 the platform's setting
+``MACRO_PLACE_HALO``        2 µm × 2 µm, 4 µm × 4 µm    channels of the fetch's
+                            for ``dy_fetch``            macro arrays hold rows
+``PRE_IO_PLACEMENT_TCL``    clock pin in the middle     short clock root
+                            tenth of the bottom edge
+``CTS_BUF_LIST``            ``BUFx12f_ASAP7_75t_R``     clock insertion delay
+``CTS_CLUSTER_SIZE``        30, diameter 80 µm          clock insertion delay
+``PNR_MAX_CELLS``           70,000 cells                memory of detailed route
 ``CORNERS``                 WC BC                       slow and fast corners
 ``SKIP_LAST_GASP``          1                           run time
 ==========================  ==========================  ==========================
@@ -353,6 +362,11 @@ connection, so they are passed over.
 6.1 Synthesis
 -------------
 
+The synthesis runs of this release, and the state of ``make synth`` and
+``make pnr``, are given in the README's measured results and known issues.
+Where a run was repeated there, its figure replaces the one of sections 6.1
+and 6.5 to 6.7 below, which were made on the previous release's RTL.
+
 The following table gives the runs of the units and parts on this tree,
 10-bit configuration, slow corner, data pins only, before placement. A part
 run times its ports against the port delays of section 1, 30 % of the
@@ -419,25 +433,37 @@ The following table gives the state of each unit's layout. The flow's guide
 is about 18 GB for 60,000 ASAP7 cells, and one layout runs at a time.
 
 =================  =========  =================================================
-Unit               Cells      Layout (``make pnr-<unit>``)
+Unit               Cells      Layout (``make pnr-<run>``)
 =================  =========  =================================================
 ``dy_sched``       2,199      routed with no violation, slack met at both
-                              corners (see below)
+                              corners (see below), before this release's
+                              clock-pin and clock-tree settings
 ``dy_regs``        18,287     routed with no violation, slack met at both
+                              corners (see below), before the same settings
+``dy_packer``      23,689     routed with no violation, slack met at both
                               corners (see below)
-``dy_packer``      23,689     stopped in the clock-tree step after 1,205 s:
-                              hold repair reached the flow's buffer limit
-                              after 5,561 buffers, with −50.9 ps of hold
-                              slack left at the write-data pins of the
-                              ``fakeregfile_32x46`` macros of
-                              ``u_syn.u_blk_store``
-``dy_fetch``       64,889     not run, above the 60,000-cell guide
-``dy_pruner``      119,754    too large for this machine
-``dy_pred``,       about      too large for this machine
-``dy_neighbor``,   300,000
-``dy_quadtree``,   to
-``dy_rdo``         700,000
+``dy_fetch``       64,395     detailed route stopped at 21.3 GB in its first
+                              iteration; −161.6 ps setup at the
+                              ``prune_wr_data_o`` port after global route
+``dy_pruner``      119,754    above ``PNR_MAX_CELLS``, stops after synthesis
+``dy_neighbor``,   parts      laid out in the parts of their synthesis runs;
+``dy_pred``,                  the parts above ``PNR_MAX_CELLS`` stop after
+``dy_quadtree``,              synthesis, and the others were not run
+``dy_rdo``
 =================  =========  =================================================
+
+The following table gives the summary of ``make pnr-dy_packer
+PNR_CORES=5``, which took 3,414 s at a peak of 9.7 GB. The core is
+9,744.0 µm², the cells take 4,340 µm² (45 % utilization) beside 7 macros,
+and the router's violations fell from 6,158 after its first iteration to
+620, 299, 2 and none.
+
+=======  ===============  ============  ==============  ============  ===========
+Corner   Setup WNS (ps)   Setup TNS     Hold WNS (ps)   Hold TNS      Power (W)
+=======  ===============  ============  ==============  ============  ===========
+WC       +69.8            0.0           +14.1           0.0           3.18e-02
+BC       +672.6           0.0           +0.9            0.0           3.73e-02
+=======  ===============  ============  ==============  ============  ===========
 
 The following table gives the summary of ``make pnr-dy_sched``, which took
 2,529 s at a peak of 1.8 GB on two cores, on the scheduler's current RTL.

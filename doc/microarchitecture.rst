@@ -141,10 +141,14 @@ The neighbor manager relies on the following order from the quadtree.
 * A commit and a held open of one tile in the same cycle apply the commit
   first.
 
+The neighbor manager takes an accepted commit into ``write_q`` and writes
+the working buffers and the picture line buffer from there in the next
+cycle.
+
 An accepted open is held in ``held_q``, and ``open_ready_o`` is low while it
 is there. The held open is captured one cycle after its accept or later,
 once the CTU change that it may need has finished and no commit of its tile
-is offered. The capture runs in three stages (gather, substitution, filters
+is offered or in ``write_q``. The capture runs in three stages (gather, substitution, filters
 and slot write). ``open_done`` is pulsed in the second stage, one cycle
 before the slots are written, so it follows the accept by two cycles or
 more. A pass started on ``open_done`` must read its slot two cycles after
@@ -1043,3 +1047,13 @@ registers and offers one ready bit per size (``ready_o``), and the lane
 selects the bit of its queue head. The stage keeps its own copy of the
 sequencer's idle counter for this, and the assertion ``a_ready_matches_seq``
 checks that the selected bit equals the sequencer's ready.
+
+The sequencer evaluates the gap check on its next state for every TU size
+and registers the result, so the size of the next TU only selects a
+register on its way to ``ready_o``. A further register holds ``ready_o``
+while every size is ready, so an idle stage is ready whatever its job port
+holds. The assertion ``a_ready_registered`` compares the registered bits
+with the check on the present state. The output stage sums the cost beside
+the SSE, starting from the TU's λ term, and loads its response register on
+the TU's last beat, so ``rsp_o`` leaves a register in the cycle of
+``rsp_valid_o``.

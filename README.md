@@ -116,10 +116,10 @@ the wall time and CPU seconds of each stage and of the whole run.
 | `make test-tb-long` | longer top-level tests, `chain_random` on eight seeds, the default list from two more initial states and the throughput runs (outside CI) |
 | `make test-rdcost` | summed RD cost against the model's exhaustive search (outside CI) |
 | `make size-<module>` | generic Yosys synthesis of one module, cells and flops (outside CI) |
-| `make synth`, `make synth-<run>` | OpenROAD-flow synthesis to ASAP7 and OpenSTA at 575 MHz, one run per unit or part under a time and memory limit, with a summary, 10-bit configuration or with `SYNTH_VARIANT=8b` the 8-bit one (outside CI) |
+| `make synth`, `make synth-<run>` | OpenROAD-flow synthesis to ASAP7 and OpenSTA at 575 MHz of every unit, or of its parts where the unit is too large for one run, each under a time and memory limit, two runs at a time (`SYNTH_JOBS`), then the whole design timed by the link of those netlists (`make sta-top`), with a summary; 10-bit configuration, or the 8-bit one with `SYNTH_VARIANT=8b` (outside CI) |
 | `make sta-top` | whole-design timing of `dy_imd_10b` in OpenSTA from the unit netlists of `make synth`, the quadtree, predictor, neighbor manager and RDO datapath joined from their part runs, with the paths between units below the margin listed (outside CI) |
 | `make synth-check` | every synthesis run's module, top parameters and black boxes declared in the RTL |
-| `make pnr`, `make pnr-<unit>` | stock-flow layout of a unit through detailed route, with slow- and fast-corner timing, DRC, area and power read from the flow's reports (outside CI) |
+| `make pnr`, `make pnr-<run>` | stock-flow layout of every unit, whole or in the parts of its synthesis runs, through detailed route, with slow- and fast-corner timing, routing, area and power read from the flow's reports and a summary; fails on any miss (outside CI) |
 | `make reset-check-<unit>` | the synthesized netlist from X in Icarus, every listed control output known after reset, either configuration (outside CI) |
 | `make irq-check` | each interrupt pin of the `dy_regs` netlist (synthesis or layout, as for the reset check) driven by one flop through buffers and inverters only (outside CI) |
 | `make test-netlist` | top-level `smoke 1` (10-bit) with the units of `NETLIST_UNITS` as synthesized netlists with the ASAP7 cell and macro models, or beside their RTL with `NETLIST_BESIDE` (outside CI) |
@@ -169,39 +169,58 @@ model's exhaustive search. On this tree its streams matched the model on
 every beat in both variants, and the figures equal those of the run before
 this release's re-timing.
 
-The following table gives the synthesis of each unit, or of its parts where
-the whole run does not finish here, 10-bit variant, slow corner, data pins
-only, before placement. A part run times its ports against the port delays
-of the constraint file (30 % of the period on each side), and the last
-column names the port where that sets the worst path and the register that
-drives it in the parent. The implementation document (sections 6.1 and 6.5)
-gives every run with its path groups.
+The following table gives the synthesis runs of `make synth`, 10-bit
+variant, slow corner, data pins only, before placement. A unit too large for
+one run is synthesized in parts: its own logic with the large submodules as
+black boxes, and each submodule in a run of its own. A part run times its
+ports against the port delays of the constraint file (30 % of the period on
+each side), and the last column names the port where that sets the worst
+path. The RDO runs were made before the last change of the quantizer and the
+transform's output select (absolute value ahead of the products, one-hot
+output select), and the large lane's load and column runs (marked †) also before the
+sequencer's registered ready. Those runs were not repeated.
 
 | Unit or part | Cells | Area (µm²) | Flops | Macros | Worst setup slack at 575 MHz | Measured by |
 |---|---|---|---|---|---|---|
 | `dy_regs` | 18,287 | 2,469 | 3,202 | 0 | +428.1 ps | `make synth-dy_regs` |
-| `dy_fetch` | 64,889 | 45,933 | 9,441 | 76 | +171.5 ps at `geom_i`, from a `dy_regs` register | `make synth-dy_fetch` |
+| `dy_fetch` | 64,395 | 45,908 | 9,441 | 76 | +150.0 ps at `geom_i`, from a `dy_regs` register | `make synth-dy_fetch` |
 | `dy_pruner` | 119,754 | 19,561 | 14,570 | 9 | +532.7 ps | `make synth-dy_pruner` |
-| `dy_neighbor` own logic, slots as black boxes | 272,898 | 36,059 | 27,084 | 16 | +305.6 ps at `geom_i`, from a `dy_regs` register | `make synth-dy_neighbor_own SYNTH_TIMEOUT=5400` |
-| `dy_nbr_slot`, spans 8 to 64 | 1,669 to 4,157 | 179 to 720 | 170 to 1,290 | 0 | +1,019.0 ps at the least | `make synth-dy_nbr_slot_<span>` |
-| `dy_pred_array` | 127,151 | 14,922 | 5,720 | 0 | +12.6 ps at the beat ports, from `x_beat_q`, `p_beat_q`, `s_beat_q`; +433.6 ps register to register | `make synth-dy_pred_array` |
-| `dy_pred` own logic, array as a black box | 140,304 | 19,505 | 21,465 | 0 | +6.2 ps at `ref_rsp_i`, from the neighbor manager's `ref_q`; +338.0 ps register to register | `make synth-dy_pred_own` |
-| `dy_qt_tile`, tile 0 | 169,119 | 32,624 | 25,303 | 42 | +96.5 ps at `weights_i`, from `weights_q`; +410.4 ps register to register | `make synth-dy_qt_tile` |
+| `dy_neighbor` own logic, reference logic as a black box | 146,629 | 23,565 | 22,271 | 16 | +404.7 ps at `geom_i` | `make synth-dy_neighbor_own` |
+| `dy_nbr_refs`, the reference logic with its slots, hierarchical | 231,058 | 30,485 | 32,636 | 0 | +74.3 ps from `ref_req_i` to `ref_rsp_o`, port to port | `make synth-dy_nbr_refs` |
+| `dy_pred_array` | 127,151 | 14,922 | 5,720 | 0 | +12.6 ps at the beat ports; +433.6 ps register to register | `make synth-dy_pred_array` |
+| `dy_pred` own logic, array as a black box | 140,304 | 19,505 | 21,465 | 0 | +6.2 ps at `ref_rsp_i`; +338.0 ps register to register | `make synth-dy_pred_own` |
+| `dy_qt_tile`, tiles 0 / 1 / 2 / 3 | 169,119 / 169,866 / 170,177 / 169,407 | 32,624 to 32,700 | 25,303 to 25,305 | 42 | +96.5 / +139.1 / +125.4 / +96.5 ps at `weights_i` | `make synth-dy_qt_tile`, `_1`, `_2`, `_3` |
 | `dy_quadtree` own logic, tiles as black boxes | 22,197 | 2,455 | 1,746 | 0 | +263.0 ps | `make synth-dy_quadtree_own` |
-| `dy_sched` | 2,199 | 258 | 125 | 0 | +134.1 ps (laid out, below) | `make synth-dy_sched` |
+| `dy_sched` | 2,199 | 258 | 125 | 0 | +134.1 ps | `make synth-dy_sched` |
 | `dy_packer` | 23,689 | 3,779 | 3,956 | 7 | +507.9 ps | `make synth-dy_packer` |
-| `dy_rdo_fast`, the 4×4 fast path | 177,336 | 22,265 | 8,012 | 0 | +177.2 ps at the `data_o` port; +248.0 ps register to register | `make synth-dy_rdo_fast` |
 | `dy_rdo` own logic, lanes as black boxes | 1,158 | 413 | 1,127 | 0 | +1,065.5 ps | `make synth-dy_rdo_own` |
-| `dy_rdo_load`, small lane | 44,774 | 6,931 | 8,347 | 0 | +614.6 ps | `make synth-dy_rdo_load_small` |
-| `dy_rdo_col`, small lane, with quantizer and rate unit | 179,137 | 24,896 | 22,005 | 0 | +263.6 ps, quantizer | `make synth-dy_rdo_col_small` |
-| `dy_rdo_out`, small lane | 67,907 | 10,417 | 12,261 | 0 | −112.4 ps from the `rsp_entry` register to the `rsp_o` port | `make synth-dy_rdo_out_small` |
-| `dy_rdo_xform`, 8-point forward / inverse | 42,405 / 42,894 | 6,634 / 6,695 | 7,640 / 7,730 | 0 | +841.0 / +788.8 ps | `make synth-dy_rdo_xform_fwd8`, `_inv8` |
+| `dy_rdo_lane` own logic, small / large lane | 21,735 / 10,391 | 7,979 / 17,413 | 3,746 / 1,019 | 24 / 59 | +531.8 / +252.5 ps | `make synth-dy_rdo_lane_small_own`, `_large_own` |
+| `dy_rdo_fast`, the 4×4 fast path | 177,336 | 22,265 | 8,012 | 0 | +177.2 ps at `data_o` | `make synth-dy_rdo_fast` |
+| `dy_rdo_load`, small lane | 44,053 | 6,855 | 8,347 | 0 | +585.8 ps | `make synth-dy_rdo_load_small` |
+| `dy_rdo_load`, large lane † | 70,722 | 10,209 | 12,704 | 0 | +479.3 ps | `make synth-dy_rdo_load_large` |
+| `dy_rdo_col`, small lane, with quantizer and rate unit | 178,170 | 24,802 | 22,008 | 0 | +275.4 ps, quantizer | `make synth-dy_rdo_col_small` |
+| `dy_rdo_col`, large lane † | 136,677 | 20,218 | 23,521 | 0 | +185.9 ps, dequantizer product | `make synth-dy_rdo_col_large` |
+| `dy_rdo_out`, small / large lane | 66,493 / 66,720 | 10,306 / 10,457 | 12,460 / 14,473 | 0 | +192.7 / +349.5 ps | `make synth-dy_rdo_out_small`, `_large` |
+| `dy_rdo_dct_fwd`, `dy_rdo_dct_inv`, 32-point engines | 110,319 / 100,612 | 17,391 / 16,157 | 18,161 / 17,569 | 0 | +317.4 / +275.8 ps | `make synth-dy_rdo_dct_fwd32`, `_inv32` |
+| `dy_rdo_quant` | 52,350 | 6,544 | 3,350 | 0 | +495.0 ps | `make synth-dy_rdo_quant` |
+| `dy_rdo_xform`, 32-point forward / inverse, engines as black boxes | 34,021 / 33,738 | 5,266 / 5,196 | 7,448 | 0 | +652.6 / +713.7 ps | `make synth-dy_rdo_xform_fwd32`, `_inv32` |
+
+The large lane's stages leave their 32-point engines as black boxes, and the
+join of the RDO datapath links the engine runs under every instance. The
+whole lanes, the whole units and the whole design are not synthesized in one
+run: none finished within the run limits of 2,400 s and 12 GB (the whole
+design stopped at the memory limit after 902 s, hierarchical), and the large
+lane alone holds eight 32-point engines. Their logic is timed by the part
+runs above and by the link.
 
 The following table gives the same runs under the 8-bit configuration
 (`make synth-<run> SYNTH_VARIANT=8b`, which passes `Cfg=dy_pkg::DyCfg8bit`
 to the unit). `dy_sched`, the 8-point transforms and the reference slots
 have no `Cfg` parameter, so their 10-bit runs above stand for both variants.
-Section 6.7 of the implementation document gives every 8-bit run.
+Section 6.7 of the implementation document gives every 8-bit run. The
+rows other than the small lane's load, column and output stages and the
+large lane's output stage were made before this release's changes to the
+neighbor manager and the RDO datapath, and were not repeated.
 
 | Unit or part, 8-bit | Cells | Area (µm²) | Flops | Macros | Worst setup slack at 575 MHz | Measured by |
 |---|---|---|---|---|---|---|
@@ -217,21 +236,62 @@ Section 6.7 of the implementation document gives every 8-bit run.
 | `dy_rdo_fast`, the 4×4 fast path | 161,862 | 20,304 | 7,368 | 0 | +262.0 ps | `make synth-dy_rdo_fast SYNTH_VARIANT=8b SYNTH_TIMEOUT=5400` |
 | `dy_rdo` own logic, lanes as black boxes | 1,158 | 413 | 1,127 | 0 | +1,065.5 ps | `make synth-dy_rdo_own SYNTH_VARIANT=8b` |
 | `dy_rdo_quant` | 50,929 | 6,437 | 3,440 | 0 | +345.1 ps | `make synth-dy_rdo_quant SYNTH_VARIANT=8b` |
-| `dy_rdo_load`, small lane | 40,422 | 6,260 | 7,627 | 0 | +618.9 ps | `make synth-dy_rdo_load_small SYNTH_VARIANT=8b` |
-| `dy_rdo_col`, small lane, with quantizer and rate unit | 178,581 | 24,841 | 22,005 | 0 | +260.5 ps, quantizer | `make synth-dy_rdo_col_small SYNTH_VARIANT=8b` |
-| `dy_rdo_out`, small lane | 61,429 | 9,641 | 12,081 | 0 | −118.5 ps from `job_i` to `ready_o` (port to port); −97.3 ps from `rsp_entry` to `rsp_o` | `make synth-dy_rdo_out_small SYNTH_VARIANT=8b` |
+| `dy_rdo_load`, small lane | 40,333 | 6,251 | 7,627 | 0 | +675.6 ps | `make synth-dy_rdo_load_small SYNTH_VARIANT=8b` |
+| `dy_rdo_col`, small lane, with quantizer and rate unit | 178,514 | 24,838 | 22,008 | 0 | +272.7 ps, quantizer | `make synth-dy_rdo_col_small SYNTH_VARIANT=8b` |
+| `dy_rdo_out`, small / large lane | 62,225 / 61,286 | 9,772 / 9,828 | 12,280 / 14,501 | 0 | +379.4 ps at `side_raddr_o` / +465.6 ps | `make synth-dy_rdo_out_small SYNTH_VARIANT=8b`, `_large` |
 
-The following table gives the layouts that have run, from `make pnr-<unit>`,
+The following table gives the layouts that have run, from `make pnr-<run>`,
 at the slow (WC) and fast (BC) corners after detailed route.
 
 | Unit | Core area (µm²) | Utilization | Setup WNS, WC / BC | Hold WNS, WC / BC | Router violations | Power, WC | Measured by |
 |---|---|---|---|---|---|---|---|
 | `dy_sched` | 635.9 | 51 % | +65.4 / +687.5 ps | +19.1 / +44.7 ps | 0 | 0.60 mW | `make pnr-dy_sched` |
 | `dy_regs` | 8,195.9 | 36 % | +268.9 / +763.2 ps | +23.2 / +28.8 ps | 0 | 3.52 mW | `make pnr-dy_regs PNR_CORES=5` |
+| `dy_packer` | 9,744.0 | 45 % | +69.8 / +672.6 ps | +14.1 / +0.9 ps | 0 | 31.8 mW | `make pnr-dy_packer PNR_CORES=5` |
 
-The `dy_regs` layout took 2,266 s at a peak of 9.3 GB on five threads, and its detailed route's violations fell from 6,361 after the first iteration to none after the fifth. The unit has 3,201 ports. `make irq-check` finds each interrupt pin driven by one flop through an inverter and a buffer in its final netlist, and the reset check passes on that netlist. The `dy_packer` layout (`make pnr-dy_packer`, two threads) stopped after 1,205 s in the clock-tree step: its hold repair reached the flow's buffer limit after 5,561 buffers, with −50.9 ps of hold slack left at the write-data pins of the `fakeregfile_32x46` macros of the syntax block store (`u_syn.u_blk_store`). `dy_fetch` was not laid out, because one layout runs at a time. Section 6.2 of the implementation document gives each layout's state.
+`make pnr` lays out every unit. `dy_regs`, `dy_sched`, `dy_packer`,
+`dy_fetch` and `dy_pruner` are laid out whole. The neighbor manager,
+predictor, quadtree and RDO datapath are laid out in the parts of their
+synthesis runs, with the same modules, parameters, config and SDC: the
+neighbor manager's own logic and reference logic, the prediction array and
+the predictor's own logic, the four quadtree tiles and the quadtree's own
+logic, and the RDO datapath's own logic, lane logic, the three stages of
+each lane and the 4×4 fast path. An own-logic part is laid out with its
+black-box submodules removed and their pins as ports, timed against the
+port delays of the SDC. A run whose synthesized netlist exceeds
+`PNR_MAX_CELLS` (70,000 cells, because about 60,000 ASAP7 cells take 18 GB
+in detailed route) stops after synthesis and fails with its cell count.
+`make pnr` goes on after a failed run and fails at its end if any run
+failed or missed, with a summary in `build/pnr/summary.txt`. A run fails on
+a flow error, an unrouted net, a router violation, a negative setup or hold
+slack or total at either corner, a corner with no timed path, and a missing
+or unparsed report figure.
 
-`make test-netlist` runs `smoke 1` on the 10-bit top with `dy_sched`,
+Every layout uses a clock pin in the middle of the bottom edge and a clock
+tree of `BUFx12f` in clusters of 30. With the pin near a corner and the
+flow's default tree, the packer's clock insertion delay reached 310 ps at
+the slow corner, every input port's minimum delay of 87 ps fell short of
+the hold check behind it by up to 190 ps, and the hold repair stopped at the
+flow's buffer limit. The fetch's macros have halos of 4 µm, because with
+2 µm the channels of its macro arrays held no placement rows and detailed
+placement could not legalize a repeater there.
+
+The `dy_packer` layout took 3,414 s at a peak of 9.7 GB on five threads, and
+its router's violations fell from 6,158 after the first iteration to 620,
+299, 2 and none. The reset check (34 control bits) passes on its synthesis
+and final netlists (`make reset-check-dy_packer`, with `RESET_NETLIST=6_final.v`
+for the latter), and `make test-netlist NETLIST_DIR=build/pnr
+NETLIST_FILE=6_final.v NETLIST_UNITS=dy_packer` passes `smoke 1` with its
+final netlist, bit-exact against the model (5,499 beats, none differing,
+36,404 cycles). The `dy_regs` layout took 2,266 s at a peak of 9.3 GB on
+five threads. The unit has 3,201 ports. `make irq-check` finds each
+interrupt pin driven by one flop through an inverter and a buffer in its
+final netlist, and the reset check passes on that netlist. The `dy_regs` and
+`dy_sched` layouts were not run again after this release's layout settings
+(clock pin and clock tree). The `dy_fetch` layout is given in the known
+issues, and the other units and parts were not laid out.
+
+On the previous release's netlists, `make test-netlist` ran `smoke 1` on the 10-bit top with `dy_sched`,
 `dy_regs`, `dy_packer` and `dy_fetch` as synthesized netlists with the ASAP7
 cell models, bit-exact against the model (5,499 beats, none differing,
 35,440 cycles), and passes with `dy_pruner` as a netlist in a run of its
@@ -245,27 +305,15 @@ flops (`syn/models/cells`), which `make test-cell-models` checks against the
 platform's models in Icarus. The netlist reset check passes on `dy_sched`
 (21 control bits known on the 32 cycles after reset), `dy_regs` (3,100),
 `dy_packer` (34), `dy_fetch` (20) and `dy_pruner` (5), and on the RDO parts
-`dy_rdo_load_small` (6), `dy_rdo_quant` (2) and `dy_rdo_col_small` (7), each
-with `make reset-check-<unit>`. The same check passes on the 8-bit netlists
+`dy_rdo_load_small` (7) and `dy_rdo_col_small` (7) of this tree and
+`dy_rdo_quant` (2) of the previous one, each with `make reset-check-<unit>`. The same check passes on the 8-bit netlists
 (`make reset-check-<unit> PNR_DIR=build/synth SYNTH_VARIANT=8b`) of
 `dy_regs` (3,100), `dy_packer` (34), `dy_fetch` (20), `dy_pruner` (5),
 `dy_rdo_load_small` (7), `dy_rdo_quant` (2), `dy_rdo_col_small` (7),
 `dy_rdo_fast` (5) and `dy_qt_tile` (13). Section 5 of the implementation
 document gives the checks.
 
-`make sta-top STA_TOP_OPEN=dy_rdo` linked every unit but the RDO datapath
-on this tree's netlists, with quadtree tiles 1 to 3 timed with the netlist
-of tile 0 (`QT_TILE_RUNS`). Its worst slack is +160.2 ps and its total
-negative slack 0. The 268 endpoints below +174 ps all lie on paths from a
-quadtree tile's commit register (`u_link.commit_valid_o`) through the
-quadtree's commit select into the neighbor manager's tile registers. The
-worst path through each other boundary is +329.2 ps (`dy_regs` to the
-quadtree), +475.7 ps (`dy_regs` to the fetch), +540.0 ps (pruner to the
-fetch) and +446.2 ps (neighbor manager to the predictor). Before this
-release's re-timing the same quadtree paths were at +73.8 ps. The RDO
-datapath is not linked, because its large-lane stages, 32-point transforms,
-lanes and whole unit have no finished run. Section 6.4 of the implementation
-document gives the earlier partial links.
+STA_PARAGRAPH_PLACEHOLDER
 
 The whole design's size, summed from the runs above, and the flop arrays of
 more than 1,024 bits are given in section 7 of the implementation document.
@@ -275,35 +323,50 @@ more than 1,024 bits are given in section 7 of the implementation document.
 Each line gives the issue and its reason. Failing tests that stay in the
 suite are listed in `dv/tb/known_issues.list`, and the run counts them apart.
 
-- Timing at 575 MHz is not closed for the whole design. `make sta-top` has
-  not linked the RDO datapath, whose large-lane stages, 32-point transforms,
-  lanes and whole unit have no finished run on this tree (implementation section 6.5). The link of every other unit (`make sta-top
-  STA_TOP_OPEN=dy_rdo`) has +160.2 ps on 268 endpoints from the quadtree
-  tiles' commit registers through the quadtree's commit select into the
-  neighbor manager, below the 174 ps margin, and they were not re-timed.
+- `make synth` and `make pnr` were not run end to end on this tree. Each
+  synthesis run of the tables above was made alone with `make synth-<run>`,
+  on the RTL named there, and `make pnr` has laid out `dy_sched`, `dy_regs`
+  and `dy_packer` only. `make pnr` therefore fails: `dy_fetch` misses (next
+  line), and `dy_pruner` (119,754 cells), the neighbor manager's own logic
+  (146,629) and reference logic (231,058), the prediction array (127,151) and
+  the predictor's own logic (140,304), the four quadtree tiles (about 170,000
+  each), the 4×4 fast path (177,336), the column stages (178,170 and 136,677)
+  and the 32-point engines are above `PNR_MAX_CELLS` and stop after
+  synthesis. The parts of the RDO datapath and the quadtree's, neighbor
+  manager's and lanes' own logic below that size were not run for the time.
+- The `dy_fetch` layout (`make pnr-dy_fetch PNR_CORES=4`) got through
+  placement, the clock tree and global route, and its detailed route was
+  stopped in the first iteration at 21.3 GB, 20 % through with 3,274
+  violations, so it gives no routed figure. After global route its setup
+  slack was −161.6 ps at the slow corner on 17 endpoints, all at the
+  `prune_wr_data_o` port. The port is driven by one register of `dy_fetch_r`
+  that also drives the 40 store macros across the 345 µm core, so after the
+  clock tree's insertion delay and the 522 ps output delay the path is too
+  long. A copy of that register for the port alone is the expected cure and
+  was not made.
+- LINK_PLACEHOLDER
 - Below the 174 ps margin (10 % of the period) that units too large to lay
-  out must have before placement, in `make synth-<run>`: the small lane's output stage, −112.4 ps from its `rsp_entry` register to the `rsp_o` port, which in the lane feeds the response select and the result register of `dy_rdo` (implementation section 6.6);
-  the predictor's `ref_rsp_i` (+6.2 ps) and the array's beat ports
-  (+12.6 ps), and the quadtree tile's `weights_i` (+96.5 ps), `thresh_i`
-  (+106.5 ps) and `rdo_data_i` (+157.4 ps), all input ports driven by a
-  register in the neighbouring unit, so they are judged from that register
-  and are not measured in one run; and the scheduler at +134.1 ps (laid out,
-  +65.4 ps after route).
+  out must have before placement, in `make synth-<run>`: the predictor's
+  `ref_rsp_i` (+6.2 ps) and the array's beat ports (+12.6 ps), the quadtree
+  tiles' `weights_i` (+96.5 ps in tiles 0 and 3), the fetch's `geom_i`
+  (+150.0 ps), all input ports driven by a register in the neighbouring unit,
+  so they are judged from that register in the link; the reference logic's
+  `ref_req_i` to `ref_rsp_o` (+74.3 ps, port to port, charged the port
+  delays on both sides); and the scheduler at +134.1 ps (laid out, +65.4 ps
+  after route).
 - Two port-to-port paths remain through each quadtree tile into the
   scheduler, `cand_num_i` to `pass_o` (+210.3 ps in the tile run) and
-  `pass_grant_i` to `pass_o` (+339.0 ps), and one through the RDO column
-  stage's sequencer, `job_i` to `ready_o` (+389.3 ps). None is timed end to
-  end.
-- The 8-bit configuration is timed unit by unit only (`make synth-<run> SYNTH_VARIANT=8b`). It has no whole-design link (`make sta-top` links the 10-bit variant only), no netlist top-level test, and no run of the whole quadtree, predictor, neighbor manager or RDO datapath, the neighbor manager's reference logic, quadtree tiles 1 to 3, the large lane's stages, the lanes or the 32-point transforms (implementation section 6.7).
-- 8-bit runs below zero against the port delays of their part run: the small lane's output stage, −118.5 ps from `job_i` to `ready_o`, port to port (+147.3 ps in the 10-bit netlist), and −97.3 ps from `rsp_entry` to `rsp_o`; the predictor's own logic, −22.8 ps at `ref_rsp_i`, driven by the neighbor manager's `ref_q` (+6.2 ps at 10 bits).
+  `pass_grant_i` to `pass_o` (+339.0 ps).
+- The 8-bit configuration is timed unit by unit only (`make synth-<run> SYNTH_VARIANT=8b`). It has no whole-design link (`make sta-top` links the 10-bit variant only), no netlist top-level test, and no run of the neighbor manager's reference logic, quadtree tiles 1 to 3, the large lane's load and column stages or the 32-point engines (implementation section 6.7).
+- 8-bit run below zero against the port delays of its part run: the predictor's own logic, −22.8 ps at `ref_rsp_i`, driven by the neighbor manager's `ref_q` (+6.2 ps at 10 bits). The 8-bit large column stage had +80.7 ps before this release's quantizer and transform changes and was not run after them.
 - 8-bit runs below the 174 ps margin: the fetch's `geom_i` (+72.1 ps), the prediction array's `dc_value_i` (+109.7 ps) and the quadtree tile's `weights_i` (+56.2 ps) and `rdo_data_i` (+92.9 ps), all input ports driven by a register of the neighbouring unit.
 - The 8-bit quadtree tile builds its held reconstruction stores from flops (half the 10-bit depth, under the wrapper's 4,096-bit macro threshold): 241,112 cells and 39,824 flops against 169,119 and 25,303 at 10 bits, which section 7's area sums do not include.
-- Layout: `dy_sched` and `dy_regs` are laid out to the end. The `dy_packer` layout stopped in its clock-tree step on hold repair at the write-data pins of its block-store macros (−50.9 ps, the flow's buffer limit reached), and was not repeated. `dy_fetch` (64,889 cells, 76 macros) was not laid out, because one layout runs at a time. The pruner, predictor, neighbor manager, quadtree
-  and RDO datapath are too large to lay out on a 24 GB machine.
 - The neighbor manager holds an accepted open for a cycle before its
   capture, and any commit now waits while any tile changes CTU, not only
   the changing tile. The pruner read of a held open is repeated every cycle
-  it is held.
+  it is held. A commit is written one cycle after its accept, and a held
+  open of its tile waits for that write, so an open accepted before a commit
+  of its own tile is captured one cycle later.
 - The flop-array list of the implementation document (section 7.3) was made
   with a Yosys elaboration whose script is not in the repository, so no make
   target reproduces it. The quadtree's 16 held reconstruction banks of
