@@ -127,8 +127,15 @@ the wall time and CPU seconds of each stage and of the whole run.
 
 ## Measured results
 
-The figures below were measured on this tree. Each names the make target
-that produced it. The throughput runs use four tiles, 150-cycle AXI latency
+Each figure below names the make target that produced it. The rows of
+`make test`, `make coverage`, `make formal`, `make mutants` and `.ci/run`
+were measured on this tree. The rows of `make test-tb-long`,
+`make test-rdcost` and `make model-hevc` were measured on the previous
+release's RTL and not repeated after this release's changes to the
+neighbor manager and the RDO datapath. With the neighbor manager's change
+alone, `perf_4k_two_rows` seed 53 gave 3,466 / 3,472 (8-bit) and 3,719 /
+3,744 (10-bit) cycles per CTU, whole job / steady state, and a 4×4 loop of
+36 / 64 / 132 and 37 / 66 / 96 cycles. The throughput runs use four tiles, 150-cycle AXI latency
 and 25 % random TREADY low on both streams. `perf_4k_two_rows` is the
 requirements' own measurement, two CTU rows of a 3840-wide picture averaged
 over the whole job. `perf_4k_off` and `perf_4k_never` use 3840×256, and
@@ -161,13 +168,12 @@ both streams and the last row starting.
 | Scheduler and commit proofs | pass | unbounded: abc pdr for the scheduler, k-induction for the commit proof | same design | `make formal` |
 | Mutants | all killed or proved, at most two waived | 33 killed, M10, M27, M30 and M33 proved equivalent with eqy, M19 and M37 waived | | `make mutants` in `.ci/run` |
 | Whole `.ci/run`, wall time and CPU seconds, 8 cores | under 30 minutes and 8,000 CPU seconds | 741 s and 4,683 CPU seconds: setup 15 s, lint, elab and formal 216 s (357 CPU seconds) beside test and coverage 493 s (3,252), mutants 233 s (1,060) | | `.ci/run` |
-| Line and branch coverage of `rtl/`, both variants merged | 90 % | 99.53 % of lines, 99.44 % of branches, 139 points excluded | | `make coverage` |
+| Line and branch coverage of `rtl/`, both variants merged | 90 % | 99.53 % of lines, 99.44 % of branches, 140 points excluded | | `make coverage` |
 
 The RD-cost row comes from the `rdcost` test, which runs 16 pictures
 through the design at the four QPs and compares the summed cost with the
-model's exhaustive search. On this tree its streams matched the model on
-every beat in both variants, and the figures equal those of the run before
-this release's re-timing.
+model's exhaustive search. On the previous release's RTL its streams
+matched the model on every beat in both variants.
 
 The following table gives the synthesis runs of `make synth`, 10-bit
 variant, slow corner, data pins only, before placement. A unit too large for
@@ -313,7 +319,25 @@ platform's models in Icarus. The netlist reset check passes on `dy_sched`
 `dy_rdo_fast` (5) and `dy_qt_tile` (13). Section 5 of the implementation
 document gives the checks.
 
-STA_PARAGRAPH_PLACEHOLDER
+`make sta-top` linked the whole design for the first time, from the unit
+and part netlists of the synthesis table above, with each quadtree tile
+from its own run and the RDO datapath joined from its own logic, lane
+logic, stages, fast path and 32-point engines, with no unit open, no empty
+cell and no port-size warning. It took 1,154 s at a peak of 9.7 GB. Its
+worst slack is +65.1 ps and its total negative slack 0, but 20 paths
+between units are below the 174 ps margin, all from the predictor's output
+queue read pointer (`u_out_fifo.rd_ptr_q`) to the write address of the
+small lane's prediction RAM macros in the RDO datapath (+65.1 to +120.7 ps),
+so the link and `make synth` fail. The worst path through each other
+boundary is +328.5 ps (`dy_regs` to the quadtree), +448.5 ps (`dy_regs` to
+the fetch), +541.3 ps (pruner to the fetch), +446.2 ps (neighbor manager to
+the predictor), +244.4 ps (quadtree through the RDO datapath back to the
+quadtree) and +279.7 ps (packer to the quadtree). The netlists were those
+of the table, so the RDO parts predate the last quantizer and transform
+change, as given there. The quadtree's commit paths into the neighbor
+manager, at +160.2 ps in the previous release's partial link, now end at
+the neighbor manager's commit register (`write_q`) and are no longer below
+the margin.
 
 The whole design's size, summed from the runs above, and the flop arrays of
 more than 1,024 bits are given in section 7 of the implementation document.
@@ -344,7 +368,13 @@ suite are listed in `dv/tb/known_issues.list`, and the run counts them apart.
   clock tree's insertion delay and the 522 ps output delay the path is too
   long. A copy of that register for the port alone is the expected cure and
   was not made.
-- LINK_PLACEHOLDER
+- Timing at 575 MHz is not closed for the whole design by the margin rule.
+  The link of every unit (`make sta-top`) has +65.1 ps worst slack and no
+  negative slack, but 20 paths between units below the 174 ps margin, from
+  the predictor's output queue read pointer to the write address of the
+  small RDO lane's prediction RAM macros. They were not re-timed. The link
+  also times a few RDO parts on RTL from before the last quantizer and
+  transform change.
 - Below the 174 ps margin (10 % of the period) that units too large to lay
   out must have before placement, in `make synth-<run>`: the predictor's
   `ref_rsp_i` (+6.2 ps) and the array's beat ports (+12.6 ps), the quadtree
@@ -416,7 +446,7 @@ suite are listed in `dv/tb/known_issues.list`, and the run counts them apart.
   review DR-15), because the whole design is not linked, and a reset
   released close to a clock edge is not simulated. The whole-design timing
   holds the unbuffered reset net's slew at the Liberty maximum of 320 ps.
-- Coverage is 99.53 % of lines and 99.44 % of branches of `rtl/` after 139 excluded points (`make coverage`), and every covergroup bin is hit. Unhit are the retire of an RMD shortlist in the cycle in which a 4×4 shortlist is done, a commit branch of the quadtree walk, and the lines and branches of constant functions of `dy_rdo_fast` and `dy_rdo_xform` that run at elaboration only. The coverage of a test that stops as a listed known issue is not counted.
+- Coverage is 99.53 % of lines and 99.44 % of branches of `rtl/` after 140 excluded points (`make coverage`), and every covergroup bin is hit. Unhit are the retire of an RMD shortlist in the cycle in which a 4×4 shortlist is done, a commit branch of the quadtree walk, and the lines and branches of constant functions of `dy_rdo_fast` and `dy_rdo_xform` that run at elaboration only. The coverage of a test that stops as a listed known issue is not counted.
 - M19 and M37 survive and are waived, the table's two waivers. M19's
   mutated bound also gathers column 16 of a 16×16 TU, which the 16-point
   transform does not read. M37 adds a register with no reader. Neither is
