@@ -181,9 +181,10 @@ The findings are listed in the following table.
      - A reset synchronizer at the top drives every unit, and the raw reset
        pin is an asynchronous input in the timing constraints.
      - Every top-level test runs through the synchronizer. The recovery and
-       removal timing of the synchronized reset across the units needs
-       ``make sta-top``, which was not run on this tree (test plan section
-       9).
+       removal timing of the synchronized reset across the units is not
+       checked, because the link leaves out the synchronized reset net,
+       which only a layout of the whole design would time (test plan
+       section 9).
      - open, fix in place but its timing not checked
    * - DR-16
      - high

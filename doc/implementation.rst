@@ -217,7 +217,8 @@ its output. One such path fails the run, as does a negative worst slack.
 ``STA_SYNTH_DIR`` selects the folder of synth runs. Units named in
 ``STA_TOP_OPEN`` are left unlinked, in which case the run reports what it
 could time and fails as incomplete. OpenSTA runs under ``STA_TOP_MEMORY``
-kB of virtual memory, 9 GB by default.
+kB of virtual memory, by default the 12 GB limit of one synthesis run
+(``SYNTH_MEMORY``).
 
 4 Layout
 ========
@@ -367,14 +368,14 @@ The synthesis runs of this release, and the state of ``make synth`` and
 Where a run was repeated there, its figure replaces the one of sections 6.1
 and 6.5 to 6.7 below, which were made on the previous release's RTL.
 
-The following table gives the runs of the units and parts on this tree,
-10-bit configuration, slow corner, data pins only, before placement. A part
-run times its ports against the port delays of section 1, 30 % of the
-period on each side, which is pessimistic where the port faces a register
-of the neighbouring part. The ports on the worst paths are named in the
-last column, with the register that drives them in the parent. The runs of
-the units that this release did not change were made before the RTL was
-formatted with Verible, which changed whitespace only.
+The following table gives the runs of the units and parts on the previous
+release's RTL, 10-bit configuration, slow corner, data pins only, before
+placement. A part run times its ports against the port delays of section 1,
+30 % of the period on each side, which is pessimistic where the port faces
+a register of the neighbouring part. The ports on the worst paths are named
+in the last column, with the register that drives them in the parent. Some
+runs of units whose logic has not changed since were made before the RTL
+was formatted with Verible, which changed whitespace only.
 
 ==========================  =========  ==========  ========  ======  ===========  ======================================
 Run                         Cells      Area (µm²)  Flops     Macros  WNS (ps)     Worst path
@@ -414,17 +415,17 @@ RTL, which drives the interrupt pins from their own flops. The run took
 The neighbor manager's reference logic (``dy_nbr_refs``) is timed inside
 ``dy_neighbor_own``, where only the slots are black boxes. Its own run and
 the whole hierarchical runs of ``dy_neighbor`` and ``dy_pred`` did not
-finish on this tree: ``dy_nbr_refs`` stopped at the 2,400 s limit in ABC,
-and the whole neighbor manager was stopped after 28 minutes with five
-modules mapped. The quadtree tile run is tile 0 (``make synth-dy_qt_tile``).
-Tiles 1 to 3 (``make synth-dy_qt_tile_1`` to ``_3``) differ only in the
-tile number's constants and were not run on this tree. The tile's other
-input ports below +174 ps are ``thresh_i`` (+106.5 ps, from ``thresh_q``
-of ``dy_quadtree``) and ``rdo_data_i`` (+157.4 ps, from the result register
-``data_o`` of ``dy_rdo``). Two port-to-port paths remain through the tile
-into the scheduler, ``cand_num_i`` to ``pass_o`` (+210.3 ps) and
-``pass_grant_i`` to ``pass_o`` (+339.0 ps). The RDO datapath's runs are
-given in section 6.5.
+finish on the previous release's RTL: ``dy_nbr_refs`` stopped at the 2,400 s
+limit in ABC, and the whole neighbor manager was stopped after 28 minutes
+with five modules mapped. The quadtree tile run is tile 0 (``make
+synth-dy_qt_tile``). Tiles 1 to 3 (``make synth-dy_qt_tile_1`` to ``_3``)
+differ only in the tile number's constants and were not run on the previous
+release's RTL. The tile's other input ports below +174 ps are ``thresh_i``
+(+106.5 ps, from ``thresh_q`` of ``dy_quadtree``) and ``rdo_data_i`` (+157.4
+ps, from the result register ``data_o`` of ``dy_rdo``). Two port-to-port
+paths remain through the tile into the scheduler, ``cand_num_i`` to
+``pass_o`` (+210.3 ps) and ``pass_grant_i`` to ``pass_o`` (+339.0 ps). The
+RDO datapath's runs are given in section 6.5.
 
 6.2 Layout
 ----------
@@ -482,8 +483,8 @@ which took 2,266 s at a peak of 9.3 GB. The core is 8,195.9 µm² at 30 %
 placement utilization, the cells take 2,965 µm² (36 % after the flow's
 repair), and the router's violations fell from 6,361 after its first
 iteration to 703, 396, 3 and none. The unit has 3,201 ports. The run's
-synthesis netlist equals that of ``make synth-dy_regs`` on this tree except
-for the source-file attributes.
+synthesis netlist equals that of ``make synth-dy_regs`` on the same RTL
+except for the source-file attributes.
 
 =======  ===============  ============  ==============  ============  ===========
 Corner   Setup WNS (ps)   Setup TNS     Hold WNS (ps)   Hold TNS      Power (W)
@@ -497,9 +498,9 @@ BC       +763.2           0.0           +28.8           0.0           5.61e-03
 
 The following table gives ``make reset-check-<run>`` on the netlists of
 ``make synth-<run>`` (``PNR_DIR=build/synth``), every flop and input from X
-in Icarus. The unit netlists were made on this tree. The part netlists
-came from synthesis runs of the same RTL files outside this tree's build
-folder, so their tree is not recorded.
+in Icarus. The unit netlists were made on the previous release's RTL. The
+part netlists came from synthesis runs of the same RTL files outside the
+tree's build folder, so their tree is not recorded.
 
 =======================  ==============  ======  ===================
 Run                      Control bits    Result  Icarus peak (MB)
@@ -521,10 +522,10 @@ The own-logic runs with black boxes cannot be loaded (section 5.1).
 
 The following table gives the same check on the netlists of the 8-bit
 configuration, ``make reset-check-<run> PNR_DIR=build/synth
-SYNTH_VARIANT=8b``, all made on this tree (section 6.7). The scheduler has
-no ``Cfg`` parameter, so its check reads the 10-bit netlist. The load stage
-has one control bit more than the figure above, which came from a netlist
-outside this tree.
+SYNTH_VARIANT=8b``, all made on the previous release's RTL (section 6.7).
+The scheduler has no ``Cfg`` parameter, so its check reads the 10-bit
+netlist. The load stage has one control bit more than the figure above,
+which came from a netlist outside the tree.
 
 =======================  ==============  ======  ===================
 Run                      Control bits    Result  Icarus peak (MB)
@@ -616,31 +617,41 @@ The reset check of section 5.1 also passes on the final netlist of
 6.4 Whole-design timing
 -----------------------
 
-The last link of this tree, ``make sta-top STA_TOP_OPEN=dy_rdo`` with
-``QT_TILE_RUNS`` naming tile 0 four times, joined every unit but the RDO
-datapath from the runs of section 6.1. Its worst slack is +160.2 ps and its
-total negative slack 0. The 268 endpoints below +174 ps are the neighbor
-manager's tile registers at the end of paths from a quadtree tile's commit
-register (``u_link.commit_valid_o``) through the quadtree's commit select.
-The worst path through each other boundary is +329.2 ps (``dy_regs`` to the
-quadtree's ``lead_rows_q``), +475.7 ps (``dy_regs`` to the fetch), +540.0 ps
-(pruner to the fetch) and +446.2 ps (neighbor manager's ``ref_rsp_o`` to
-the predictor's ``x_beat_q``). The partial links below were made earlier, on
-netlists from before the re-timing of the quadtree PU engines, the neighbor
-manager and the predictor.
+The whole-design link of this release, ``make sta-top`` on the netlists of
+the README's synthesis table with no unit open, is given in the README's
+measured results, and the paths that it leaves below the margin are given
+in its known issues.
 
-``make sta-top`` has not linked the whole design on this tree. The neighbor
-manager's own logic finished only under a 5,400 s limit (``make
-synth-dy_neighbor_own`` stopped at the default 2,400 s in ABC), and the
-output stage of the small lane and the three stages of the large lane of
-the RDO datapath have no run that finished (section 6.5). The first
-partial link below therefore leaves
-``dy_neighbor``, ``dy_pred`` and ``dy_rdo`` open (``STA_TOP_OPEN``) and
-fails as incomplete. It also times quadtree tiles 1 to 3 with the netlist
-of tile 0 (section 3.1), so it is a stand-in for those tiles. Its netlists
-are those of ``make synth-dy_regs``, ``synth-dy_fetch``,
+The partial links below were made on the netlists of earlier releases.
+Each left some units open (``STA_TOP_OPEN``) and failed as incomplete.
+Where the link of this release times the same path, its figure replaces
+theirs.
+
+The last partial link, ``make sta-top STA_TOP_OPEN=dy_rdo`` with
+``QT_TILE_RUNS`` naming tile 0 four times, was made on the previous
+release's netlists, with that of ``dy_regs`` from before the previous
+release's change to the registers. It joined every unit but the RDO
+datapath. Its worst slack is +160.2 ps and its total negative slack 0. The
+268 endpoints below +174 ps are the neighbor manager's tile registers at
+the end of paths from a quadtree tile's commit register
+(``u_link.commit_valid_o``) through the quadtree's commit select. The worst
+path through each other boundary is +329.2 ps (``dy_regs`` to the
+quadtree's ``lead_rows_q``), +475.7 ps (``dy_regs`` to the fetch),
++540.0 ps (pruner to the fetch) and +446.2 ps (neighbor manager's
+``ref_rsp_o`` to the predictor's ``x_beat_q``).
+
+The two partial links that follow were made on older netlists, from before
+the re-timing of the quadtree PU engines, the neighbor manager and the
+predictor. On that RTL the neighbor manager's own logic finished only under
+a 5,400 s limit (``make synth-dy_neighbor_own`` stopped at the default
+2,400 s in ABC), and the output stage of the small lane and the three
+stages of the large lane of the RDO datapath had no run that finished
+(section 6.5). The first of them therefore left ``dy_neighbor``,
+``dy_pred`` and ``dy_rdo`` open. It also timed quadtree tiles 1 to 3 with
+the netlist of tile 0 (section 3.1), so it is a stand-in for those tiles.
+Its netlists came from ``make synth-dy_regs``, ``synth-dy_fetch``,
 ``synth-dy_pruner``, ``synth-dy_packer``, ``synth-dy_qt_tile`` and
-``synth-dy_quadtree_own`` on this tree.
+``synth-dy_quadtree_own`` on the same older RTL.
 
 The following table gives its result.
 
@@ -704,13 +715,12 @@ link. OpenSTA took 133 s and 0.9 GB.
 OpenSTA took 0.37 GB for ``dy_fetch`` alone (65,000 cells), 2.3 GB for the
 joined quadtree alone (about 695,000 cells) and 3.0 GB for the link above
 (about 922,000 cells), and 4.4 GB for the second link (about 1.46 million
-cells). The whole design, about 2.4 million cells, is therefore expected
-to need about 7.5 GB, within the 9 GB of
-``STA_TOP_MEMORY`` but only while that much is free beside the other jobs.
-If it does not load, the boundary paths can be timed in links of a few
-units with the others open, as above, so that the units of every path
-between units (two, or three where a path runs through a unit from port to
-port) are linked together at least once.
+cells). The time and peak memory of the whole-design link are given with
+its figures in the README. Where the whole design does not load, the
+boundary paths can be timed in links of a few units with the others open,
+as above, so that the units of every path between units (two, or three
+where a path runs through a unit from port to port) are linked together at
+least once.
 
 Before the reset net's slew was held at 320 ps (section 3), the first link
 gave −49.4 ps from the packer's ``count_o`` register to ``rec_req_o`` and
@@ -722,9 +732,10 @@ took 1,030 ps. With the slew held, no endpoint at the top's ports is below
 6.5 RDO datapath parts
 ----------------------
 
-The following table gives the part runs of section 2.1 that finished on this
-tree. The quantizer and the rate unit are timed inside the column stage run,
-and the path groups of that run are given below the table.
+The following table gives the part runs of section 2.1 that finished on the
+previous release's RTL. The quantizer and the rate unit are timed inside
+the column stage run, and the path groups of that run are given below the
+table.
 
 ==========================  =========  ==========  ========  ======  ===========  ======================================
 Run                         Cells      Area (µm²)  Flops     Macros  WNS (ps)     Worst path
@@ -738,7 +749,7 @@ Run                         Cells      Area (µm²)  Flops     Macros  WNS (ps) 
 ``dy_rdo_col_small``        179,137    24,896      22,005    0       +263.6       quantizer level to product register,
                                                                                   hierarchical run
 ``dy_rdo_out_small``        67,907     10,417      12,261    0       −112.4       ``rsp_entry`` register to the
-                                                                                  ``rsp_o`` port (section 6.6)
+                                                                                  ``rsp_o`` port
 ``dy_rdo_xform_fwd8``       42,405     6,634       7,640     0       +841.0
 ``dy_rdo_xform_inv8``       42,894     6,695       7,730     0       +788.8
 ==========================  =========  ==========  ========  ======  ===========  ======================================
@@ -753,45 +764,41 @@ search from every input to every output of its netlist finds none), but the
 column stage still has one through the shared sequencer, ``job_i`` to
 ``ready_o`` at +389.3 ps.
 
-The following runs did not finish on this tree: ``dy_rdo_col_large``
-(hierarchical, stopped at the 2,400 s limit in ABC with 84 modules
-mapped), ``dy_rdo_xform_fwd32`` (flat, stopped at 2,400 s in ABC at
-1.8 GB), and ``dy_rdo_load_large``, ``dy_rdo_out_large``,
-``dy_rdo_xform_inv32``, the two lanes whole and ``dy_rdo`` whole, which
-were not started for the time available. The lanes' own-logic runs of the
-previous tree (+531.8 and +551.2 ps) are not repeated here, because the
-load stage's ready ports changed. The 4×4 fast path and the column stage
-ran on a machine loaded to an average of 20 to 28 jobs, which is why their
-times exceed those of the previous release.
+The following runs did not finish on the previous release's RTL:
+``dy_rdo_col_large`` (hierarchical, stopped at the 2,400 s limit in ABC with
+84 modules mapped), ``dy_rdo_xform_fwd32`` (flat, stopped at 2,400 s in ABC
+at 1.8 GB), and ``dy_rdo_load_large``, ``dy_rdo_out_large``,
+``dy_rdo_xform_inv32``, the two lanes whole and ``dy_rdo`` whole, which were
+not started for the time available. The lanes' own-logic runs of an earlier
+release (+531.8 and +551.2 ps) are not repeated here, because the load
+stage's ready ports changed. The 4×4 fast path and the column stage ran on a
+machine loaded to an average of 20 to 28 jobs, which is why their times
+exceed those of an earlier release.
 
 6.6 Open items
 --------------
 
-The whole design is not linked, because the RDO datapath has no complete set
-of part netlists on this tree (section 6.5). The output stage of the small
-lane has −112.4 ps from its ``rsp_entry`` register to the ``rsp_o`` port
-against the port delay of its part run. Outside the stage the path runs
-through the lane's response select into the result register of
-``dy_rdo``, so it is expected to meet the margin in the link, but that has
-not been measured. Registering the final cost in the stage would remove the
-question. The paths from the quadtree's commit and open requests into the
-neighbor manager are given in section 6.4.
+The whole-design link of this release leaves 20 paths between units below
+the margin of +174 ps, from the predictor's output queue read pointer
+(``u_out_fifo.rd_ptr_q``) to the write address of the small lane's
+prediction RAM macros in the RDO datapath. Their figures are given in the
+README's measured results.
 
 The 8-bit configuration has no whole-design link, and the runs that it
-misses or did not make are given in section 6.7. Its small lane's output
-stage has −118.5 ps on a path from ``job_i`` to ``ready_o`` against the
-port delays, and the predictor's own logic −22.8 ps at ``ref_rsp_i``.
+misses or did not make are given in section 6.7. The predictor's own logic
+has −22.8 ps at ``ref_rsp_i`` against the port delays of its part run, on
+the previous release's RTL.
 
 6.7 Synthesis of the 8-bit configuration
 ----------------------------------------
 
 The following table gives the runs of sections 6.1 and 6.5 under the 8-bit
-configuration, each made with ``make synth-<run> SYNTH_VARIANT=8b`` on this
-tree, with the same constraints, limits and flow settings, slow corner,
-data pins only, before placement. The column 10-bit repeats the worst slack
-of sections 6.1 and 6.5. The fetch's ``prune_wr_data_o`` and the pruner's
-``wr_data_i`` have 256 bits in these netlists against 320 in the 10-bit
-ones, which shows that ``Cfg`` was taken.
+configuration, each made with ``make synth-<run> SYNTH_VARIANT=8b`` on the
+previous release's RTL, with the same constraints, limits and flow settings,
+slow corner, data pins only, before placement. The column 10-bit repeats the
+worst slack of sections 6.1 and 6.5. The fetch's ``prune_wr_data_o`` and the
+pruner's ``wr_data_i`` have 256 bits in these netlists against 320 in the
+10-bit ones, which shows that ``Cfg`` was taken.
 
 ==========================  =========  ==========  ========  ======  ===========  ===========  ======================================
 Run                         Cells      Area (µm²)  Flops     Macros  WNS (ps)     10-bit (ps)  Worst path
@@ -846,28 +853,30 @@ runs took 23 s to 451 s at peaks of 0.2 to 0.9 GB.
 The rows of ``dy_sched``, the 8-point transforms and the reference slots
 repeat the 10-bit runs of sections 6.1 and 6.5, because their modules have
 no ``Cfg`` parameter (section 2). Of these only the scheduler's run was
-repeated on this tree, with the same result. The quantizer has no 10-bit row
-in section 6.5, because it is timed there inside the column stage. The
-own logic of the RDO datapath and of the quadtree passes ``Cfg`` only to its
-black boxes and assertions, and its figures equal the 10-bit ones.
+repeated on the previous release's RTL, with the same result. The quantizer
+has no 10-bit row in section 6.5, because it is timed there inside the
+column stage. The own logic of the RDO datapath and of the quadtree passes
+``Cfg`` only to its black boxes and assertions, and its figures equal the
+10-bit ones.
 
 The 10-bit runs of ``dy_packer``,
 ``dy_fetch``, ``dy_pruner``, ``dy_pred_array``, ``dy_pred_own``,
-``dy_qt_tile`` and ``dy_rdo_out_small`` were repeated on this tree and give
-the figures of sections 6.1 and 6.5.
+``dy_qt_tile`` and ``dy_rdo_out_small`` were repeated on the previous
+release's RTL and give the figures of sections 6.1 and 6.5.
 
 Two runs miss timing against the port delays of their part run. The output
 stage of the small lane has −118.5 ps from ``job_i`` to ``ready_o``, a path
 from port to port that has 696 ps between the two port delays, and −97.3 ps
-from its ``rsp_entry`` register to the ``rsp_o`` port (section 6.6). Its 46
+from its ``rsp_entry`` register to the ``rsp_o`` port. Its 46
 failing endpoints add up to −4,090.3 ps. The path from ``job_i`` to
 ``ready_o`` has +147.3 ps in the 10-bit netlist of ``make
-synth-dy_rdo_out_small`` on this tree, reported by OpenSTA
+synth-dy_rdo_out_small`` on the same RTL, reported by OpenSTA
 (``report_checks`` from ``job_i`` to ``ready_o``) with the same libraries
 and constraints. The predictor's own logic has
 −22.8 ps at ``ref_rsp_i``, which is driven by the neighbor manager's
 ``ref_q`` register. The 10-bit path from that register has +426.9 ps in the
-link of section 6.4, but no link of the 8-bit configuration has been made.
+second partial link of section 6.4, but no link of the 8-bit configuration
+has been made.
 Below the margin of +174 ps are the fetch's ``geom_i`` (+72.1 ps, driven
 by a register of ``dy_regs``), the prediction array's ``dc_value_i``
 (+109.7 ps, driven by the predictor's ``s_beat_q`` register), and the
@@ -886,11 +895,11 @@ The following runs of the 8-bit configuration were not made. The whole
 runs of ``dy_neighbor``, ``dy_pred``, ``dy_quadtree`` and ``dy_rdo``, the
 neighbor manager's reference logic (``dy_nbr_refs``), the large lane's
 stages, the two lanes' own logic and each lane whole were not started,
-because none of them finished at 10 bits on this tree or was repeated there
-(sections 6.1 and 6.5). The 32-point transforms and the rate unit have no
-``Cfg`` parameter, so their 8-bit runs are the 10-bit ones, which have no
-figure on this tree (section 6.5). Quadtree tiles 1 to 3 and the variant
-top ``dy_imd_8b`` were not run.
+because none of them finished at 10 bits on the previous release's RTL or
+was repeated on it (sections 6.1 and 6.5). The 32-point transforms and the
+rate unit have no ``Cfg`` parameter, so their 8-bit runs are the 10-bit
+ones, which have no figure on the previous release's RTL (section 6.5).
+Quadtree tiles 1 to 3 and the variant top ``dy_imd_8b`` were not run.
 
 ``make sta-top`` links the 10-bit configuration only (section 3), and
 ``make test-netlist`` builds the 10-bit top (section 5.2), so neither has
@@ -904,16 +913,16 @@ been made for the 8-bit variant.
 
 The block is synthesized unit by unit, so its size is the sum of the unit
 and part runs of ``make synth-<run>`` (sections 2 and 6.1), each under the
-10-bit configuration. Area is the Liberty area of every cell, macros
-included, and cells include the macros. The scheduler is counted in
-``dy_quadtree``, which contains it, and the top's own reset synchronizer and
-port gating are left out.
+10-bit configuration and on the RTL of an earlier release. Area is the
+Liberty area of every cell, macros included, and cells include the macros.
+The scheduler is counted in ``dy_quadtree``, which contains it, and the
+top's own reset synchronizer and port gating are left out.
 
 The following table gives the runs that are summed. The quadtree controller
 is four times the run of one tile plus the run of its own logic, which
 holds the scheduler. The predictor is the sum of its two part runs. The
-whole-unit run of the quadtree on this tree stopped after 65 minutes in ABC
-on the third tile's store (section 6.1), and that of an earlier tree gave
+whole-unit run of the quadtree on an earlier release's RTL stopped after
+65 minutes in ABC on the third tile's store, and that of an older one gave
 676,355 cells, 127,779 µm², 92,230 flops and 168 macros.
 
 =================  ===========  ============  ==========  ========  ===============================
@@ -927,14 +936,15 @@ Unit               Cells        Area (µm²)    Flops       Macros    Measured b
                                                                     ``make synth-dy_pred_own``
 ``dy_quadtree``      694,769       132,319      102,190       168   ``make synth-dy_qt_tile``,
                                                                     ``make synth-dy_quadtree_own``
-``dy_rdo``           none                                           not run on this tree
+``dy_rdo``           none                                           not summed
 ``dy_packer``         23,689         3,779        3,956         7   ``make synth-dy_packer``
 Sum                1,585,027       294,269      214,748       276
 =================  ===========  ============  ==========  ========  ===============================
 
-The RDO datapath has no synthesis figure whole, and its part runs do not
-cover it, so the sum leaves it out and is a lower bound of the whole design. By flop bits
-at elaboration it is the largest unit (section 7.2).
+The RDO datapath has no synthesis figure whole. Its part runs of this
+release, given in the README, were not added up here, so the sum leaves it
+out and is a lower bound of the whole design. By flop bits at elaboration
+it is the largest unit (section 7.2).
 
 7.2 Largest units by submodule
 ------------------------------

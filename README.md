@@ -319,11 +319,11 @@ platform's models in Icarus. The netlist reset check passes on `dy_sched`
 `dy_rdo_fast` (5) and `dy_qt_tile` (13). Section 5 of the implementation
 document gives the checks.
 
-`make sta-top` linked the whole design for the first time, from the unit
-and part netlists of the synthesis table above, with each quadtree tile
-from its own run and the RDO datapath joined from its own logic, lane
-logic, stages, fast path and 32-point engines, with no unit open, no empty
-cell and no port-size warning. It took 1,154 s at a peak of 9.7 GB. Its
+`make sta-top` linked the whole design from the unit and part netlists of
+the synthesis table above, with each quadtree tile from its own run and the
+RDO datapath joined from its own logic, lane logic, stages, fast path and
+32-point engines, with no unit open, no empty cell and no port-size
+warning. It took 1,154 s at a peak of 9.7 GB. Its
 worst slack is +65.1 ps and its total negative slack 0, but 20 paths
 between units are below the 174 ps margin, all from the predictor's output
 queue read pointer (`u_out_fifo.rd_ptr_q`) to the write address of the
@@ -339,8 +339,9 @@ manager, at +160.2 ps in the previous release's partial link, now end at
 the neighbor manager's commit register (`write_q`) and are no longer below
 the margin.
 
-The whole design's size, summed from the runs above, and the flop arrays of
-more than 1,024 bits are given in section 7 of the implementation document.
+The whole design's size without the RDO datapath, summed from unit runs of
+earlier releases, and the flop arrays of more than 1,024 bits are given in
+section 7 of the implementation document.
 
 ## Known issues
 
@@ -443,9 +444,10 @@ suite are listed in `dv/tb/known_issues.list`, and the run counts them apart.
 - A job cut by a reset loses its scoreboard's errors. Every finished job's
   errors count toward the test's verdict.
 - The reset synchronizer's release is not timed across the units (design
-  review DR-15), because the whole design is not linked, and a reset
-  released close to a clock edge is not simulated. The whole-design timing
-  holds the unbuffered reset net's slew at the Liberty maximum of 320 ps.
+  review DR-15), because the link leaves out the synchronized reset net,
+  which only a layout of the whole design would time. A reset released
+  close to a clock edge is not simulated. The whole-design timing holds the
+  unbuffered reset net's slew at the Liberty maximum of 320 ps.
 - Coverage is 99.53 % of lines and 99.44 % of branches of `rtl/` after 140 excluded points (`make coverage`), and every covergroup bin is hit. Unhit are the retire of an RMD shortlist in the cycle in which a 4×4 shortlist is done, a commit branch of the quadtree walk, and the lines and branches of constant functions of `dy_rdo_fast` and `dy_rdo_xform` that run at elaboration only. The coverage of a test that stops as a listed known issue is not counted.
 - M19 and M37 survive and are waived, the table's two waivers. M19's
   mutated bound also gathers column 16 of a 16×16 TU, which the 16-point
