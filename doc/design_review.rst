@@ -182,9 +182,9 @@ The findings are listed in the following table.
        pin is an asynchronous input in the timing constraints.
      - Every top-level test runs through the synchronizer. The recovery and
        removal timing of the synchronized reset across the units is not
-       checked, because the link leaves out the synchronized reset net,
-       which only a layout of the whole design would time (test plan
-       section 9).
+       checked by the whole-design timing (``make sta-top``), because the
+       link leaves out the synchronized reset net, which only a layout of
+       the whole design would time (test plan section 9).
      - open, fix in place but its timing not checked
    * - DR-16
      - high

@@ -374,16 +374,16 @@ placement. A part run times its ports against the port delays of section 1,
 30 % of the period on each side, which is pessimistic where the port faces
 a register of the neighbouring part. The ports on the worst paths are named
 in the last column, with the register that drives them in the parent. Some
-runs of units whose logic has not changed since were made before the RTL
-was formatted with Verible, which changed whitespace only.
+runs were made before the RTL was formatted with Verible, which changed
+whitespace only. The logic of those units has not changed since.
 
 ==========================  =========  ==========  ========  ======  ===========  ======================================
 Run                         Cells      Area (µm²)  Flops     Macros  WNS (ps)     Worst path
 ==========================  =========  ==========  ========  ======  ===========  ======================================
 ``dy_regs``                 18,287     2,469       3,202     0       +428.1       ``pred_busy_i`` to ``pred_busy_q``
 ``dy_fetch``                64,889     45,933      9,441     76      +171.5       ``geom_i``, from a register of
-                                                                                  ``dy_regs``, +475.7 in the link
-                                                                                  (section 6.4)
+                                                                                  ``dy_regs``, +475.7 in the
+                                                                                  partial links (section 6.4)
 ``dy_pruner``               119,754    19,561      14,570    9       +532.7
 ``dy_neighbor_own``         272,898    36,059      27,084    16      +305.6       ``geom_i``, from a register of
                                                                                   ``dy_regs``, run under a 5,400 s
@@ -415,17 +415,17 @@ RTL, which drives the interrupt pins from their own flops. The run took
 The neighbor manager's reference logic (``dy_nbr_refs``) is timed inside
 ``dy_neighbor_own``, where only the slots are black boxes. Its own run and
 the whole hierarchical runs of ``dy_neighbor`` and ``dy_pred`` did not
-finish on the previous release's RTL: ``dy_nbr_refs`` stopped at the 2,400 s
-limit in ABC, and the whole neighbor manager was stopped after 28 minutes
-with five modules mapped. The quadtree tile run is tile 0 (``make
-synth-dy_qt_tile``). Tiles 1 to 3 (``make synth-dy_qt_tile_1`` to ``_3``)
-differ only in the tile number's constants and were not run on the previous
-release's RTL. The tile's other input ports below +174 ps are ``thresh_i``
-(+106.5 ps, from ``thresh_q`` of ``dy_quadtree``) and ``rdo_data_i`` (+157.4
-ps, from the result register ``data_o`` of ``dy_rdo``). Two port-to-port
-paths remain through the tile into the scheduler, ``cand_num_i`` to
-``pass_o`` (+210.3 ps) and ``pass_grant_i`` to ``pass_o`` (+339.0 ps). The
-RDO datapath's runs are given in section 6.5.
+finish on the previous release's RTL. ``dy_nbr_refs`` stopped at the
+2,400 s limit in ABC, and the whole neighbor manager was stopped after
+28 minutes with five modules mapped. The quadtree tile run is tile 0
+(``make synth-dy_qt_tile``). Tiles 1 to 3 (``make synth-dy_qt_tile_1`` to
+``_3``) differ only in the tile number's constants and were not run on the
+previous release's RTL. The tile's other input ports below +174 ps are
+``thresh_i`` (+106.5 ps, from ``thresh_q`` of ``dy_quadtree``) and
+``rdo_data_i`` (+157.4 ps, from the result register ``data_o`` of
+``dy_rdo``). Two port-to-port paths remain through the tile into the
+scheduler, ``cand_num_i`` to ``pass_o`` (+210.3 ps) and ``pass_grant_i`` to
+``pass_o`` (+339.0 ps). The RDO datapath's runs are given in section 6.5.
 
 6.2 Layout
 ----------
@@ -617,19 +617,19 @@ The reset check of section 5.1 also passes on the final netlist of
 6.4 Whole-design timing
 -----------------------
 
-The whole-design link of this release, ``make sta-top`` on the netlists of
-the README's synthesis table with no unit open, is given in the README's
-measured results, and the paths that it leaves below the margin are given
-in its known issues.
+The README's measured results give the whole-design link of this release,
+which is ``make sta-top`` on the netlists of the README's synthesis table
+with no unit open. The README's known issues list the paths that this link
+leaves below the margin.
 
 The partial links below were made on the netlists of earlier releases.
 Each left some units open (``STA_TOP_OPEN``) and failed as incomplete.
 Where the link of this release times the same path, its figure replaces
 theirs.
 
-The last partial link, ``make sta-top STA_TOP_OPEN=dy_rdo`` with
+The most recent partial link, ``make sta-top STA_TOP_OPEN=dy_rdo`` with
 ``QT_TILE_RUNS`` naming tile 0 four times, was made on the previous
-release's netlists, with that of ``dy_regs`` from before the previous
+release's netlists, except that the netlist of ``dy_regs`` predates that
 release's change to the registers. It joined every unit but the RDO
 datapath. Its worst slack is +160.2 ps and its total negative slack 0. The
 268 endpoints below +174 ps are the neighbor manager's tile registers at
@@ -640,15 +640,15 @@ quadtree's ``lead_rows_q``), +475.7 ps (``dy_regs`` to the fetch),
 +540.0 ps (pruner to the fetch) and +446.2 ps (neighbor manager's
 ``ref_rsp_o`` to the predictor's ``x_beat_q``).
 
-The two partial links that follow were made on older netlists, from before
+The partial links that follow were made on older netlists, from before
 the re-timing of the quadtree PU engines, the neighbor manager and the
-predictor. On that RTL the neighbor manager's own logic finished only under
-a 5,400 s limit (``make synth-dy_neighbor_own`` stopped at the default
-2,400 s in ABC), and the output stage of the small lane and the three
-stages of the large lane of the RDO datapath had no run that finished
-(section 6.5). The first of them therefore left ``dy_neighbor``,
-``dy_pred`` and ``dy_rdo`` open. It also timed quadtree tiles 1 to 3 with
-the netlist of tile 0 (section 3.1), so it is a stand-in for those tiles.
+predictor. On that older RTL the neighbor manager's own logic finished only
+under a 5,400 s limit (``make synth-dy_neighbor_own`` stopped at the
+default 2,400 s in ABC), and the output stage of the small lane and the
+three stages of the large lane of the RDO datapath had no run that
+finished. The first of them therefore left ``dy_neighbor``, ``dy_pred`` and
+``dy_rdo`` open. It also timed quadtree tiles 1 to 3 with the netlist of
+tile 0 (section 3.1), which stands in for those tiles.
 Its netlists came from ``make synth-dy_regs``, ``synth-dy_fetch``,
 ``synth-dy_pruner``, ``synth-dy_packer``, ``synth-dy_qt_tile`` and
 ``synth-dy_quadtree_own`` on the same older RTL.
@@ -676,7 +676,7 @@ The worst path through each boundary is +336.0 ps for ``dy_regs`` (to the
 quadtree's ``lead_rows_q``), +475.7 ps for ``dy_fetch`` (from the tile
 geometry of ``dy_regs``) and +540.0 ps for ``dy_pruner`` (to the fetch).
 The fetch's input path that its own run puts at +171.5 ps (``geom_i``)
-starts at a register of ``dy_regs`` and has +475.7 ps in the link.
+starts at a register of ``dy_regs`` and has +475.7 ps in this link.
 
 A second partial link joined the neighbor manager (``make
 synth-dy_neighbor_own``, 2,483 s under a 5,400 s limit, and the four slot
@@ -713,8 +713,8 @@ offset registers of the prediction array, so the array's beat ports, at
 link. OpenSTA took 133 s and 0.9 GB.
 
 OpenSTA took 0.37 GB for ``dy_fetch`` alone (65,000 cells), 2.3 GB for the
-joined quadtree alone (about 695,000 cells) and 3.0 GB for the link above
-(about 922,000 cells), and 4.4 GB for the second link (about 1.46 million
+joined quadtree alone (about 695,000 cells) and 3.0 GB for the first
+partial link (about 922,000 cells), and 4.4 GB for the second link (about 1.46 million
 cells). The time and peak memory of the whole-design link are given with
 its figures in the README. Where the whole design does not load, the
 boundary paths can be timed in links of a few units with the others open,
@@ -722,12 +722,12 @@ as above, so that the units of every path between units (two, or three
 where a path runs through a unit from port to port) are linked together at
 least once.
 
-Before the reset net's slew was held at 320 ps (section 3), the first link
-gave −49.4 ps from the packer's ``count_o`` register to ``rec_req_o`` and
-−46.3 ps to ``syn_req_o``. The AND gate of the top's port gating passed on
-the 17 ns slew of the unbuffered reset net, and the output buffer behind it
-took 1,030 ps. With the slew held, no endpoint at the top's ports is below
-+174 ps in the link.
+Before the reset net's slew was held at 320 ps (section 3), the first
+partial link gave −49.4 ps from the packer's ``count_o`` register to
+``rec_req_o`` and −46.3 ps to ``syn_req_o``. The AND gate of the top's port
+gating passed on the 17 ns slew of the unbuffered reset net, and the output
+buffer behind it took 1,030 ps. With the slew held, no endpoint at the top's
+ports is below +174 ps in that link.
 
 6.5 RDO datapath parts
 ----------------------
@@ -785,9 +785,9 @@ prediction RAM macros in the RDO datapath. Their figures are given in the
 README's measured results.
 
 The 8-bit configuration has no whole-design link, and the runs that it
-misses or did not make are given in section 6.7. The predictor's own logic
-has −22.8 ps at ``ref_rsp_i`` against the port delays of its part run, on
-the previous release's RTL.
+misses or did not make are given in section 6.7. In that configuration the
+predictor's own logic has −22.8 ps at ``ref_rsp_i`` against the port delays
+of its part run, on the previous release's RTL.
 
 6.7 Synthesis of the 8-bit configuration
 ----------------------------------------
@@ -859,30 +859,29 @@ column stage. The own logic of the RDO datapath and of the quadtree passes
 ``Cfg`` only to its black boxes and assertions, and its figures equal the
 10-bit ones.
 
-The 10-bit runs of ``dy_packer``,
-``dy_fetch``, ``dy_pruner``, ``dy_pred_array``, ``dy_pred_own``,
-``dy_qt_tile`` and ``dy_rdo_out_small`` were repeated on the previous
-release's RTL and give the figures of sections 6.1 and 6.5.
+The 10-bit runs of ``dy_packer``, ``dy_fetch``, ``dy_pruner``,
+``dy_pred_array``, ``dy_pred_own``, ``dy_qt_tile`` and ``dy_rdo_out_small``
+were repeated on the previous release's RTL and give the figures of sections
+6.1 and 6.5.
 
 Two runs miss timing against the port delays of their part run. The output
 stage of the small lane has −118.5 ps from ``job_i`` to ``ready_o``, a path
 from port to port that has 696 ps between the two port delays, and −97.3 ps
-from its ``rsp_entry`` register to the ``rsp_o`` port. Its 46
-failing endpoints add up to −4,090.3 ps. The path from ``job_i`` to
-``ready_o`` has +147.3 ps in the 10-bit netlist of ``make
-synth-dy_rdo_out_small`` on the same RTL, reported by OpenSTA
-(``report_checks`` from ``job_i`` to ``ready_o``) with the same libraries
-and constraints. The predictor's own logic has
-−22.8 ps at ``ref_rsp_i``, which is driven by the neighbor manager's
-``ref_q`` register. The 10-bit path from that register has +426.9 ps in the
-second partial link of section 6.4, but no link of the 8-bit configuration
-has been made.
-Below the margin of +174 ps are the fetch's ``geom_i`` (+72.1 ps, driven
-by a register of ``dy_regs``), the prediction array's ``dc_value_i``
-(+109.7 ps, driven by the predictor's ``s_beat_q`` register), and the
-quadtree tile's ``weights_i`` (+56.2 ps) and ``rdo_data_i`` (+92.9 ps, from
-the result register ``data_o`` of ``dy_rdo``). Each is an input port whose
-driver is a register of the neighbouring unit.
+from its ``rsp_entry`` register to the ``rsp_o`` port. Its 46 failing
+endpoints add up to −4,090.3 ps. The path from ``job_i`` to ``ready_o`` has
++147.3 ps in the 10-bit netlist of ``make synth-dy_rdo_out_small`` on the
+same RTL, reported by OpenSTA (``report_checks`` from ``job_i`` to
+``ready_o``) with the same libraries and constraints. The predictor's own
+logic has −22.8 ps at ``ref_rsp_i``, which is driven by the neighbor
+manager's ``ref_q`` register. The 10-bit path from that register has
++426.9 ps in the second partial link of section 6.4, but no link of the
+8-bit configuration has been made. Below the margin of +174 ps are the
+fetch's ``geom_i`` (+72.1 ps, driven by a register of ``dy_regs``), the
+prediction array's ``dc_value_i`` (+109.7 ps, driven by the predictor's
+``s_beat_q`` register), and the quadtree tile's ``weights_i`` (+56.2 ps) and
+``rdo_data_i`` (+92.9 ps, from the result register ``data_o`` of
+``dy_rdo``). Each is an input port whose driver is a register of the
+neighbouring unit.
 
 With one RDO candidate the held reconstruction and coefficient stores of
 the quadtree tile (``u_store``) have half their 10-bit depth. The RAM
@@ -922,8 +921,8 @@ The following table gives the runs that are summed. The quadtree controller
 is four times the run of one tile plus the run of its own logic, which
 holds the scheduler. The predictor is the sum of its two part runs. The
 whole-unit run of the quadtree on an earlier release's RTL stopped after
-65 minutes in ABC on the third tile's store, and that of an older one gave
-676,355 cells, 127,779 µm², 92,230 flops and 168 macros.
+65 minutes in ABC on the third tile's store, and the same run on an older
+release's RTL gave 676,355 cells, 127,779 µm², 92,230 flops and 168 macros.
 
 =================  ===========  ============  ==========  ========  ===============================
 Unit               Cells        Area (µm²)    Flops       Macros    Measured by
@@ -941,10 +940,10 @@ Unit               Cells        Area (µm²)    Flops       Macros    Measured b
 Sum                1,585,027       294,269      214,748       276
 =================  ===========  ============  ==========  ========  ===============================
 
-The RDO datapath has no synthesis figure whole. Its part runs of this
-release, given in the README, were not added up here, so the sum leaves it
-out and is a lower bound of the whole design. By flop bits at elaboration
-it is the largest unit (section 7.2).
+The RDO datapath has no whole-unit synthesis figure. Its part runs of this
+release, given in the README, are not added here, so the sum leaves it out
+and is a lower bound for the whole design. By flop bits at elaboration it
+is the largest unit (section 7.2).
 
 7.2 Largest units by submodule
 ------------------------------

@@ -824,8 +824,9 @@ The following checks are not in place yet:
 * A reset released close to a clock edge (DR-15) is not simulated. Every
   top-level test runs through the reset synchronizer, and the recovery and
   removal timing of the synchronized reset across the whole design is not
-  checked, because the link leaves out the synchronized reset net, which
-  only a layout of the whole design would time.
+  checked by the whole-design timing (``make sta-top``), because the link
+  leaves out the synchronized reset net, which only a layout of the whole
+  design would time.
 
 10 Continuous Integration
 =========================

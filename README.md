@@ -320,28 +320,27 @@ platform's models in Icarus. The netlist reset check passes on `dy_sched`
 document gives the checks.
 
 `make sta-top` linked the whole design from the unit and part netlists of
-the synthesis table above, with each quadtree tile from its own run and the
-RDO datapath joined from its own logic, lane logic, stages, fast path and
-32-point engines, with no unit open, no empty cell and no port-size
-warning. It took 1,154 s at a peak of 9.7 GB. Its
-worst slack is +65.1 ps and its total negative slack 0, but 20 paths
-between units are below the 174 ps margin, all from the predictor's output
-queue read pointer (`u_out_fifo.rd_ptr_q`) to the write address of the
-small lane's prediction RAM macros in the RDO datapath (+65.1 to +120.7 ps),
-so the link and `make synth` fail. The worst path through each other
-boundary is +328.5 ps (`dy_regs` to the quadtree), +448.5 ps (`dy_regs` to
-the fetch), +541.3 ps (pruner to the fetch), +446.2 ps (neighbor manager to
-the predictor), +244.4 ps (quadtree through the RDO datapath back to the
-quadtree) and +279.7 ps (packer to the quadtree). The netlists were those
-of the table, so the RDO parts predate the last quantizer and transform
-change, as given there. The quadtree's commit paths into the neighbor
-manager, at +160.2 ps in the previous release's partial link, now end at
-the neighbor manager's commit register (`write_q`) and are no longer below
-the margin.
+the synthesis table above, with no unit open, no empty cell and no port-size
+warning. Each quadtree tile came from its own run, and the RDO datapath was
+joined from its own logic, lane logic, stages, fast path and 32-point
+engines. It took 1,154 s at a peak of 9.7 GB. Its worst slack is +65.1 ps
+and its total negative slack 0, but 20 paths between units are below the
+174 ps margin, all from the predictor's output queue read pointer
+(`u_out_fifo.rd_ptr_q`) to the write address of the small lane's prediction
+RAM macros in the RDO datapath (+65.1 to +120.7 ps), so the link and `make
+synth` fail. The worst path through each other boundary is +328.5 ps
+(`dy_regs` to the quadtree), +448.5 ps (`dy_regs` to the fetch), +541.3 ps
+(pruner to the fetch), +446.2 ps (neighbor manager to the predictor),
++244.4 ps (quadtree through the RDO datapath back to the quadtree) and
++279.7 ps (packer to the quadtree). The netlists were those of the table, so
+the RDO parts predate the last quantizer and transform change, as given
+there. The quadtree's commit paths into the neighbor manager, at +160.2 ps
+in the previous release's partial link, now end at the neighbor manager's
+commit register (`write_q`) and are no longer below the margin.
 
-The whole design's size without the RDO datapath, summed from unit runs of
-earlier releases, and the flop arrays of more than 1,024 bits are given in
-section 7 of the implementation document.
+Section 7 of the implementation document gives the whole design's size
+without the RDO datapath, summed from unit runs of earlier releases, and
+lists the flop arrays of more than 1,024 bits.
 
 ## Known issues
 
@@ -443,11 +442,12 @@ suite are listed in `dv/tb/known_issues.list`, and the run counts them apart.
   outstanding) and the second reset of `reset_twice` (16).
 - A job cut by a reset loses its scoreboard's errors. Every finished job's
   errors count toward the test's verdict.
-- The reset synchronizer's release is not timed across the units (design
-  review DR-15), because the link leaves out the synchronized reset net,
-  which only a layout of the whole design would time. A reset released
-  close to a clock edge is not simulated. The whole-design timing holds the
-  unbuffered reset net's slew at the Liberty maximum of 320 ps.
+- The reset synchronizer's release is not timed across the units by
+  `make sta-top` (design review DR-15), because the link leaves out the
+  synchronized reset net, which only a layout of the whole design would
+  time. A reset released close to a clock edge is not simulated. The
+  whole-design timing holds the unbuffered reset net's slew at the Liberty
+  maximum of 320 ps.
 - Coverage is 99.53 % of lines and 99.44 % of branches of `rtl/` after 140 excluded points (`make coverage`), and every covergroup bin is hit. Unhit are the retire of an RMD shortlist in the cycle in which a 4×4 shortlist is done, a commit branch of the quadtree walk, and the lines and branches of constant functions of `dy_rdo_fast` and `dy_rdo_xform` that run at elaboration only. The coverage of a test that stops as a listed known issue is not counted.
 - M19 and M37 survive and are waived, the table's two waivers. M19's
   mutated bound also gathers column 16 of a 16×16 TU, which the 16-point
