@@ -34,6 +34,8 @@ Before placement the reset net is unbuffered. Unit synthesis (``make synth``)
 therefore times data pins only, and whole-design timing (``make sta-top``)
 also leaves out the paths through the synchronized reset net, which end at
 reset pins and at the port gating of the top. Both are timed in layout.
+Whole-design timing gives the driver of that net the Liberty maximum
+transition of 320 ps, the worst slew of the buffered net after placement.
 
 2 Synthesis
 ===========
@@ -94,10 +96,10 @@ Run                            Module              Contents
 ``dy_pred_own``                ``dy_pred``         context, issue, SATD and
                                                    shortlist, array as a black box
 ``dy_nbr_refs``                ``dy_nbr_refs``     reference slots, substitution,
-                                                   smoothing and candidate lists
-``dy_neighbor_own``            ``dy_neighbor``     the unit with the reference slots
-                                                   (``dy_nbr_slot``) as black boxes
-``dy_nbr_slot_8`` to ``_64``   ``dy_nbr_slot``     one reference slot of each span
+                                                   smoothing and candidate lists,
+                                                   hierarchical
+``dy_neighbor_own``            ``dy_neighbor``     the unit with the reference logic
+                                                   (``dy_nbr_refs``) as a black box
 =============================  ==================  ==================================
 
 2.1 RDO datapath parts
@@ -110,6 +112,9 @@ as listed in the following table.
 =============================  ==================  ==================================
 Run                            Module              Contents
 =============================  ==================  ==================================
+``dy_rdo_dct_fwd32``,          ``dy_rdo_dct_fwd``  32-point forward or inverse
+``_inv32``                     ``dy_rdo_dct_inv``  engine, a black box in the large
+                                                   lane's stages and transforms
 ``dy_rdo_xform_fwd32``,        ``dy_rdo_xform``    forward or inverse transform,
 ``_inv32``, ``_fwd8``,                             32-point (large lane) or 8-point
 ``_inv8``                                          (small lane)
@@ -127,9 +132,10 @@ Run                            Module              Contents
                                                    as black boxes
 ``dy_rdo_own``                 ``dy_rdo``          lane select and result
                                                    registers, lanes as black boxes
-``dy_rdo_lane_small``,         ``dy_rdo_lane``     each lane whole
-``_large``
-``dy_rdo``                     ``dy_rdo``          the datapath whole
+``dy_rdo_lane_small``,         ``dy_rdo_lane``     each lane whole, outside
+``_large``                                         ``make synth``
+``dy_rdo``                     ``dy_rdo``          the datapath whole, outside
+                                                   ``make synth``
 =============================  ==================  ==================================
 
 A path into a black box ends untimed at its pins. The far side of every such
@@ -164,12 +170,11 @@ Unit             Join                  Runs joined
 ``dy_quadtree``  ``make qt-parts``     ``dy_quadtree_own``, ``dy_qt_tile``,
                                        ``dy_qt_tile_1``, ``dy_qt_tile_2``, ``dy_qt_tile_3``
 ``dy_pred``      ``make pred-parts``   ``dy_pred_own``, ``dy_pred_array``
-``dy_neighbor``  ``make nbr-parts``    ``dy_neighbor_own``, ``dy_nbr_slot_8``,
-                                       ``dy_nbr_slot_16``, ``dy_nbr_slot_32``,
-                                       ``dy_nbr_slot_64``
+``dy_neighbor``  ``make nbr-parts``    ``dy_neighbor_own``, ``dy_nbr_refs``
 ``dy_rdo``       ``make rdo-parts``    ``dy_rdo_own``, ``dy_rdo_lane_small_own``,
                                        ``dy_rdo_lane_large_own``, the load, column and
-                                       output stages of each lane, ``dy_rdo_fast``
+                                       output stages of each lane, ``dy_rdo_fast``,
+                                       ``dy_rdo_dct_fwd32``, ``dy_rdo_dct_inv32``
 ===============  ====================  ===================================================
 
 Every part netlist has its modules renamed with a prefix of its own
@@ -189,8 +194,9 @@ has a run of its own (``QT_TILE_RUNS``). With
 ``QT_TILE_RUNS="dy_qt_tile dy_qt_tile dy_qt_tile dy_qt_tile"`` the netlist
 of tile 0 stands for all four. Its timing then differs from that of tiles 1
 to 3 only in those constants, and such a run must be reported as a stand-in.
-The reference slots of the neighbor manager have the span 8 << l at luma
-level l and 32 for chroma, one run per span.
+The reference slots of the neighbor manager are synthesized inside the
+``dy_nbr_refs`` run. Every 32-point engine of one direction has the same
+parameters, so one netlist serves all of them.
 
 A unit that has a whole run is linked from it instead, for example with
 ``sta_top_run_dy_neighbor=dy_neighbor``.
@@ -516,7 +522,7 @@ Run                      Control bits    Result  Icarus peak (MB)
 =======================  ==============  ======  ===================
 
 The part runs ``dy_qt_tile`` and ``dy_rdo_fast`` (168,143 and 180,260
-cells) were not checked, because Icarus would need about 2 GB for each,
+cells in the netlists of an earlier release) were not checked, because Icarus would need about 2 GB for each,
 from the figures above, which was not available beside the netlist test.
 The own-logic runs with black boxes cannot be loaded (section 5.1).
 
@@ -722,7 +728,7 @@ as above, so that the units of every path between units (two, or three
 where a path runs through a unit from port to port) are linked together at
 least once.
 
-Before the reset net's slew was held at 320 ps (section 3), the first
+Before the reset net's slew was held at 320 ps (section 1), the first
 partial link gave −49.4 ps from the packer's ``count_o`` register to
 ``rec_req_o`` and −46.3 ps to ``syn_req_o``. The AND gate of the top's port
 gating passed on the 17 ns slew of the unbuffered reset net, and the output
@@ -873,15 +879,15 @@ endpoints add up to −4,090.3 ps. The path from ``job_i`` to ``ready_o`` has
 same RTL, reported by OpenSTA (``report_checks`` from ``job_i`` to
 ``ready_o``) with the same libraries and constraints. The predictor's own
 logic has −22.8 ps at ``ref_rsp_i``, which is driven by the neighbor
-manager's ``ref_q`` register. The 10-bit path from that register has
-+426.9 ps in the second partial link of section 6.4, but no link of the
-8-bit configuration has been made. Below the margin of +174 ps are the
-fetch's ``geom_i`` (+72.1 ps, driven by a register of ``dy_regs``), the
-prediction array's ``dc_value_i`` (+109.7 ps, driven by the predictor's
-``s_beat_q`` register), and the quadtree tile's ``weights_i`` (+56.2 ps) and
-``rdo_data_i`` (+92.9 ps, from the result register ``data_o`` of
-``dy_rdo``). Each is an input port whose driver is a register of the
-neighbouring unit.
+manager's ``ref_q`` register. The 10-bit paths from that register into the
+predictor have at least +446.2 ps in the whole-design link (README, measured
+results), but no link of the 8-bit configuration has been made. Below the
+margin of +174 ps are the fetch's ``geom_i`` (+72.1 ps, driven by a register
+of ``dy_regs``), the prediction array's ``dc_value_i`` (+109.7 ps, driven by
+the predictor's ``s_beat_q`` register), and the quadtree tile's
+``weights_i`` (+56.2 ps) and ``rdo_data_i`` (+92.9 ps, from the result
+register ``data_o`` of ``dy_rdo``). Each is an input port whose driver is a
+register of the neighbouring unit.
 
 With one RDO candidate the held reconstruction and coefficient stores of
 the quadtree tile (``u_store``) have half their 10-bit depth. The RAM
@@ -958,9 +964,10 @@ default parameters, which are those of the instances listed.
 The following table gives the quadtree controller, from the hierarchical
 flow synthesis of one tile (``make synth-dy_qt_tile``, ASAP7 cells) and of
 the scheduler (``make synth-dy_sched``). The tile run of this table was made
-before the re-timing of the quadtree in this release (164,670 cells against
-168,143 now, section 6.1), and its split by submodule was not repeated. The four tiles differ only in their
-tile number. Each submodule includes its RAM wrappers and submodules.
+before the re-timing of the quadtree PU engines (164,670 cells against
+169,119 in section 6.1), and its split by submodule was not repeated. The
+four tiles differ only in their tile number. Each submodule includes its RAM
+wrappers and submodules.
 
 =================================  ==========  ===========  ============  ========  ========
 Module                             Instances   Cells        Area (µm²)    Flops     Macros
@@ -1003,13 +1010,13 @@ flops. ``make size-dy_neighbor`` stopped at its 600 s limit (peak 1.55 GB)
 on a loaded machine, so the unit's own logic has no generic figure. The
 flow run of the unit counts 54,238 flops, 1,030 more than the submodules.
 
-The RDO datapath has no flow synthesis whole, and its part runs
-(section 6.5) do not cover every part, so its submodules
-are given by generic size and by flop bits at elaboration
-(the Yosys elaboration of section 7.3). ``make size-<module>`` takes a
-module's default parameters, which are those of the small lane for
-``dy_rdo_lane`` and of the large lane's forward transforms for
-``dy_rdo_xform``. The large lane whole has no generic figure.
+The RDO datapath has no flow synthesis whole, and the part runs of section
+6.5, on the previous release's RTL, do not cover every part, so its
+submodules are given by generic size and by flop bits at elaboration (the
+Yosys elaboration of section 7.3). ``make size-<module>`` takes a module's
+default parameters, which are those of the small lane for ``dy_rdo_lane``
+and of the large lane's forward transforms for ``dy_rdo_xform``. The large
+lane whole has no generic figure.
 
 The following table gives the RDO datapath.
 

@@ -327,16 +327,17 @@ engines. It took 1,154 s at a peak of 9.7 GB. Its worst slack is +65.1 ps
 and its total negative slack 0, but 20 paths between units are below the
 174 ps margin, all from the predictor's output queue read pointer
 (`u_out_fifo.rd_ptr_q`) to the write address of the small lane's prediction
-RAM macros in the RDO datapath (+65.1 to +120.7 ps), so the link and `make
-synth` fail. The worst path through each other boundary is +328.5 ps
-(`dy_regs` to the quadtree), +448.5 ps (`dy_regs` to the fetch), +541.3 ps
-(pruner to the fetch), +446.2 ps (neighbor manager to the predictor),
-+244.4 ps (quadtree through the RDO datapath back to the quadtree) and
-+279.7 ps (packer to the quadtree). The netlists were those of the table, so
-the RDO parts predate the last quantizer and transform change, as given
-there. The quadtree's commit paths into the neighbor manager, at +160.2 ps
-in the previous release's partial link, now end at the neighbor manager's
-commit register (`write_q`) and are no longer below the margin.
+RAM macros in the RDO datapath (+65.1 to +120.7 ps), so the link fails, and
+with it `make synth`, whose last step it is. The worst path through each
+other boundary is +328.5 ps (`dy_regs` to the quadtree), +448.5 ps
+(`dy_regs` to the fetch), +541.3 ps (pruner to the fetch), +446.2 ps
+(neighbor manager to the predictor), +244.4 ps (quadtree through the RDO
+datapath back to the quadtree) and +279.7 ps (packer to the quadtree). The
+netlists were those of the table, so the RDO parts predate the last
+quantizer and transform change, as given there. The quadtree's commit paths
+into the neighbor manager, at +160.2 ps in the previous release's partial
+link, now end at the neighbor manager's commit register (`write_q`) and are
+no longer below the margin.
 
 Section 7 of the implementation document gives the whole design's size
 without the RDO datapath, summed from unit runs of earlier releases, and
@@ -373,8 +374,8 @@ suite are listed in `dv/tb/known_issues.list`, and the run counts them apart.
   negative slack, but 20 paths between units below the 174 ps margin, from
   the predictor's output queue read pointer to the write address of the
   small RDO lane's prediction RAM macros. They were not re-timed. The link
-  also times a few RDO parts on RTL from before the last quantizer and
-  transform change.
+  also times the load, column and output stages of both RDO lanes on RTL
+  from before the last quantizer and transform change.
 - Below the 174 ps margin (10 % of the period) that units too large to lay
   out must have before placement, in `make synth-<run>`: the predictor's
   `ref_rsp_i` (+6.2 ps) and the array's beat ports (+12.6 ps), the quadtree
