@@ -16,11 +16,12 @@ PNR_CORES     ?= 2
 PNR_MAX_CELLS ?= 70000
 PNR_SUMMARY    = $(PNR_DIR)/summary.txt
 
-pnr_runs_dy_neighbor = dy_nbr_slot_8 dy_nbr_slot_16 dy_nbr_slot_32 dy_nbr_slot_64 dy_neighbor_own
+pnr_runs_dy_neighbor = dy_nbr_refs dy_neighbor_own
 pnr_runs_dy_pred     = dy_pred_array dy_pred_own
 pnr_runs_dy_quadtree = dy_qt_tile dy_qt_tile_1 dy_qt_tile_2 dy_qt_tile_3 dy_quadtree_own
 pnr_runs_dy_rdo      = dy_rdo_fast dy_rdo_load_small dy_rdo_col_small dy_rdo_out_small \
                        dy_rdo_load_large dy_rdo_col_large dy_rdo_out_large \
+                       dy_rdo_dct_fwd32 dy_rdo_dct_inv32 \
                        dy_rdo_lane_small_own dy_rdo_lane_large_own dy_rdo_own
 pnr_runs_of          = $(or $(pnr_runs_$(1)),$(1))
 PNR_RUNS             = $(foreach unit,$(PNR_UNITS),$(call pnr_runs_of,$(unit)))

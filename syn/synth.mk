@@ -47,7 +47,7 @@ synth_params_of = $(strip $(synth_params_$(1)) $(if $(and $(synth_is_8b),$(call 
 
 # Whole runs outside make synth. None finishes within the limits, and their
 # logic is timed by the part runs and the link: the neighbor manager by
-# dy_neighbor_own and the slots, the predictor by dy_pred_own and
+# dy_neighbor_own and dy_nbr_refs, the predictor by dy_pred_own and
 # dy_pred_array, the RDO datapath by the dy_rdo_* parts, the quadtree by
 # dy_quadtree_own and the four tiles, and the whole design by make sta-top.
 synth_hier_dy_neighbor           = 1

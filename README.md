@@ -262,7 +262,7 @@ synthesis runs, with the same modules, parameters, config and SDC: the
 neighbor manager's own logic and reference logic, the prediction array and
 the predictor's own logic, the four quadtree tiles and the quadtree's own
 logic, and the RDO datapath's own logic, lane logic, the three stages of
-each lane and the 4×4 fast path. An own-logic part is laid out with its
+each lane, the 4×4 fast path and the two 32-point engines. An own-logic part is laid out with its
 black-box submodules removed and their pins as ports, timed against the
 port delays of the SDC. A run whose synthesized netlist exceeds
 `PNR_MAX_CELLS` (70,000 cells, because about 60,000 ASAP7 cells take 18 GB
