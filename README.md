@@ -262,12 +262,12 @@ synthesis runs, with the same modules, parameters, config and SDC: the
 neighbor manager's own logic and reference logic, the prediction array and
 the predictor's own logic, the four quadtree tiles and the quadtree's own
 logic, and the RDO datapath's own logic, lane logic, the three stages of
-each lane, the 4×4 fast path and the two 32-point engines. An own-logic part is laid out with its
-black-box submodules removed and their pins as ports, timed against the
-port delays of the SDC. A run whose synthesized netlist exceeds
-`PNR_MAX_CELLS` (70,000 cells, because about 60,000 ASAP7 cells take 18 GB
-in detailed route) stops after synthesis and fails with its cell count.
-`make pnr` goes on after a failed run and fails at its end if any run
+each lane, the 4×4 fast path and the two 32-point engines. An own-logic part
+is laid out with its black-box submodules removed and their pins as ports,
+timed against the port delays of the SDC. A run whose synthesized netlist
+exceeds `PNR_MAX_CELLS` (70,000 cells, because about 60,000 ASAP7 cells take
+18 GB in detailed route) stops after synthesis and fails with its cell
+count. `make pnr` goes on after a failed run and fails at its end if any run
 failed or missed, with a summary in `build/pnr/summary.txt`. A run fails on
 a flow error, an unrouted net, a router violation, a negative setup or hold
 slack or total at either corner, a corner with no timed path, and a missing
