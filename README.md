@@ -167,7 +167,7 @@ both streams and the last row starting.
 | Covergroup bins of the luma mode at each PU size, both variants merged | every bin | 140 of 140 over the default list (261 of 261 bins in all) | | `make coverage` |
 | Scheduler and commit proofs | pass | unbounded: abc pdr for the scheduler, k-induction for the commit proof | same design | `make formal` |
 | Mutants | all killed or proved, at most two waived | 33 killed, M10, M27, M30 and M33 proved equivalent with eqy, M19 and M37 waived | | `make mutants` in `.ci/run` |
-| Whole `.ci/run`, wall time and CPU seconds, 8 cores | under 30 minutes and 8,000 CPU seconds | 1,197 s and 6,335 CPU seconds, on a machine shared with one synthesis run: setup 16 s, lint, elab and formal 441 s (533 CPU seconds) beside test and coverage 773 s (3,806), mutants 408 s (1,980) | | `.ci/run` |
+| Whole `.ci/run`, wall time and CPU seconds, 8 cores | under 30 minutes and 8,000 CPU seconds | 504 s and 3,229 CPU seconds on a quiet machine: setup 8 s, lint, elab and formal 130 s (226 CPU seconds) beside test and coverage 312 s (2,043), mutants 183 s (951) | | `.ci/run` |
 | Line and branch coverage of `rtl/`, both variants merged | 90 % | 99.53 % of lines, 99.44 % of branches, 140 points excluded | | `make coverage` |
 
 The RD-cost row comes from the `rdcost` test, which runs 16 pictures
