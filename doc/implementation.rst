@@ -371,8 +371,8 @@ connection, so they are passed over.
 
 The synthesis runs of this release, and the state of ``make synth`` and
 ``make pnr``, are given in the README's measured results and known issues.
-Where a run was repeated there, its figure replaces the one of sections 6.1
-and 6.5 to 6.7 below, which were made on the previous release's RTL.
+Where a run was repeated there, its figure replaces the one of sections
+6.1, 6.5 and 6.7 below, which were made on the previous release's RTL.
 
 The following table gives the runs of the units and parts on the previous
 release's RTL, 10-bit configuration, slow corner, data pins only, before
@@ -505,8 +505,9 @@ BC       +763.2           0.0           +28.8           0.0           5.61e-03
 The following table gives ``make reset-check-<run>`` on the netlists of
 ``make synth-<run>`` (``PNR_DIR=build/synth``), every flop and input from X
 in Icarus. The unit netlists were made on the previous release's RTL. The
-part netlists came from synthesis runs of the same RTL files outside the
-tree's build folder, so their tree is not recorded.
+part netlists came from synthesis runs outside the tree's build folder,
+recorded before the re-timing of the RDO load stage and quantizer, so they
+are older than the previous release's RTL.
 
 =======================  ==============  ======  ===================
 Run                      Control bits    Result  Icarus peak (MB)
@@ -628,14 +629,13 @@ which is ``make sta-top`` on the netlists of the README's synthesis table
 with no unit open. The README's known issues list the paths that this link
 leaves below the margin.
 
-The partial links below were made on the netlists of earlier releases.
-Each left some units open (``STA_TOP_OPEN``) and failed as incomplete.
-Where the link of this release times the same path, its figure replaces
-theirs.
+The partial links below were made before this release. Each left some units
+open (``STA_TOP_OPEN``) and failed as incomplete. Where the link of this
+release times the same path, its figure replaces theirs.
 
 The most recent partial link, ``make sta-top STA_TOP_OPEN=dy_rdo`` with
-``QT_TILE_RUNS`` naming tile 0 four times, was made on the previous
-release's netlists, except that the netlist of ``dy_regs`` predates that
+``QT_TILE_RUNS`` naming tile 0 four times, was made on the netlists of
+section 6.1, except that of ``dy_regs``, which came before the previous
 release's change to the registers. It joined every unit but the RDO
 datapath. Its worst slack is +160.2 ps and its total negative slack 0. The
 268 endpoints below +174 ps are the neighbor manager's tile registers at
@@ -646,7 +646,7 @@ quadtree's ``lead_rows_q``), +475.7 ps (``dy_regs`` to the fetch),
 +540.0 ps (pruner to the fetch) and +446.2 ps (neighbor manager's
 ``ref_rsp_o`` to the predictor's ``x_beat_q``).
 
-The partial links that follow were made on older netlists, from before
+The partial links that follow were made earlier, on netlists from before
 the re-timing of the quadtree PU engines, the neighbor manager and the
 predictor. On that older RTL the neighbor manager's own logic finished only
 under a 5,400 s limit (``make synth-dy_neighbor_own`` stopped at the
@@ -708,11 +708,13 @@ The commit and open requests of the four tiles are registered in each
 tile, but the quadtree's own logic selects among them combinationally
 before they leave the unit, and the neighbor manager uses them a deep cone
 further. The last row passes through the neighbor manager from its open
-port to the pruner, the port-to-port path of its own run (−36.2 ps). The
-neighbor's reference responses reach the predictor's ``x_beat_q`` at
-+426.9 ps, against +4.2 ps at ``ref_rsp_i`` in the predictor's own run.
+port to the pruner, the port-to-port path of its own run on that RTL
+(−36.2 ps). The neighbor's reference responses reach the predictor's
+``x_beat_q`` at +426.9 ps, against +4.2 ps at ``ref_rsp_i`` in the
+predictor's own run on that RTL.
 
-The joined predictor was linked alone as well, with every other unit open.
+The joined predictor was linked alone as well, on the same older netlists,
+with every other unit open.
 Its worst path is +296.0 ps, from the own logic's ``x_origin_x_q`` into the
 offset registers of the prediction array, so the array's beat ports, at
 +12.6 ps against the port delays of its part run, are not critical in the
@@ -775,11 +777,11 @@ The following runs did not finish on the previous release's RTL:
 84 modules mapped), ``dy_rdo_xform_fwd32`` (flat, stopped at 2,400 s in ABC
 at 1.8 GB), and ``dy_rdo_load_large``, ``dy_rdo_out_large``,
 ``dy_rdo_xform_inv32``, the two lanes whole and ``dy_rdo`` whole, which were
-not started for the time available. The lanes' own-logic runs of an earlier
-release (+531.8 and +551.2 ps) are not repeated here, because the load
-stage's ready ports changed. The 4×4 fast path and the column stage ran on a
-machine loaded to an average of 20 to 28 jobs, which is why their times
-exceed those of an earlier release.
+not started for the time available. The lanes' own-logic runs (+531.8 and
++551.2 ps) were made before the load stage's ready ports changed and are not
+repeated here. The 4×4 fast path and the column stage ran on a machine
+loaded to an average of 20 to 28 jobs, which is why their times exceed
+those of earlier runs of the same parts.
 
 6.6 Open items
 --------------
@@ -917,18 +919,23 @@ been made for the 8-bit variant.
 ----------------
 
 The block is synthesized unit by unit, so its size is the sum of the unit
-and part runs of ``make synth-<run>`` (sections 2 and 6.1), each under the
-10-bit configuration and on the RTL of an earlier release. Area is the
-Liberty area of every cell, macros included, and cells include the macros.
+and part runs of ``make synth-<run>`` (section 2), each under the 10-bit
+configuration. The rows of ``dy_regs``, ``dy_fetch``, ``dy_pruner`` and
+``dy_packer`` are the runs of section 6.1, on the previous release's RTL.
+Those of ``dy_neighbor``, ``dy_pred`` and ``dy_quadtree`` were made on
+older RTL, from before the re-timing of these units, and differ from
+section 6.1. Area is the Liberty area of every cell, macros included, and
+cells include the macros.
 The scheduler is counted in ``dy_quadtree``, which contains it, and the
 top's own reset synchronizer and port gating are left out.
 
 The following table gives the runs that are summed. The quadtree controller
 is four times the run of one tile plus the run of its own logic, which
 holds the scheduler. The predictor is the sum of its two part runs. The
-whole-unit run of the quadtree on an earlier release's RTL stopped after
-65 minutes in ABC on the third tile's store, and the same run on an older
-release's RTL gave 676,355 cells, 127,779 µm², 92,230 flops and 168 macros.
+whole-unit run of the quadtree stopped after 65 minutes in ABC on the third
+tile's store, and an earlier one gave 676,355 cells, 127,779 µm², 92,230
+flops and 168 macros, both on RTL from before the re-timing of the
+quadtree PU engines.
 
 =================  ===========  ============  ==========  ========  ===============================
 Unit               Cells        Area (µm²)    Flops       Macros    Measured by
@@ -959,7 +966,9 @@ the neighbor manager. Where no hierarchical flow synthesis exists, their
 submodules were sized by the generic Yosys synthesis of
 ``make size-<module>``, which counts generic cells (not ASAP7 cells) and
 flops with the RAM macros as black boxes, and takes each module with its
-default parameters, which are those of the instances listed.
+default parameters, which are those of the instances listed. The figures
+of this section were made on RTL from before the re-timing of these units
+in the release before the previous one.
 
 The following table gives the quadtree controller, from the hierarchical
 flow synthesis of one tile (``make synth-dy_qt_tile``, ASAP7 cells) and of
@@ -1050,7 +1059,12 @@ with a bit mask (``fakeregfile_128x64``, ``_64x64`` and
 ``_32x46``). Every macro has a registered read and holds at least 32 words.
 
 The following table lists every array of more than 1,024 bits that the RTL
-of the 10-bit variant holds in flops outside the wrappers. Bits are those
+of the 10-bit variant held in flops outside the wrappers before the
+re-timing of the quadtree, neighbor manager, predictor and RDO datapath in
+the release before the previous one. The rows of ``dy_rdo_fast`` and
+``dy_rdo_out`` were not recounted after their later changes, and the delay
+lines of the 4×4 fast path are now shorter (``pred_q`` of two stages and
+``resid_q`` of six). Bits are those
 left after unused bits are removed, per instance, and reads and writes are
 the most that the RTL issues in one cycle. A read or write of a whole array
 in one cycle is marked as whole.

@@ -312,7 +312,8 @@ platform's models in Icarus. The netlist reset check passes on `dy_sched`
 (21 control bits known on the 32 cycles after reset), `dy_regs` (3,100),
 `dy_packer` (34), `dy_fetch` (20) and `dy_pruner` (5), and on the RDO parts
 `dy_rdo_load_small` (7) and `dy_rdo_col_small` (7) of this tree and
-`dy_rdo_quant` (2) of the previous one, each with `make reset-check-<unit>`. The same check passes on the 8-bit netlists
+`dy_rdo_quant` (2) on RTL from before the quantizer's re-timing, each with
+`make reset-check-<unit>`. The same check passes on the 8-bit netlists
 (`make reset-check-<unit> PNR_DIR=build/synth SYNTH_VARIANT=8b`) of
 `dy_regs` (3,100), `dy_packer` (34), `dy_fetch` (20), `dy_pruner` (5),
 `dy_rdo_load_small` (7), `dy_rdo_quant` (2), `dy_rdo_col_small` (7),
@@ -335,9 +336,9 @@ other boundary is +328.5 ps (`dy_regs` to the quadtree), +448.5 ps
 datapath back to the quadtree) and +279.7 ps (packer to the quadtree). The
 netlists were those of the table, so the RDO parts predate the last
 quantizer and transform change, as given there. The quadtree's commit paths
-into the neighbor manager, at +160.2 ps in the previous release's partial
-link, now end at the neighbor manager's commit register (`write_q`) and are
-no longer below the margin.
+into the neighbor manager, at +160.2 ps in a partial link made before this
+release, now end at the neighbor manager's commit register (`write_q`) and
+are no longer below the margin.
 
 Section 7 of the implementation document gives the whole design's size
 without the RDO datapath, summed from unit runs of earlier releases, and
@@ -400,10 +401,12 @@ suite are listed in `dv/tb/known_issues.list`, and the run counts them apart.
   of its own tile is captured one cycle later.
 - The flop-array list of the implementation document (section 7.3) was made
   with a Yosys elaboration whose script is not in the repository, so no make
-  target reproduces it. The quadtree's 16 held reconstruction banks of
-  64 × 40 bits are built from flops by the RAM wrapper, because each is
-  below its 4,096-bit limit, at about 1,890 µm² each against 229 µm² for one
-  `fakeregfile_64x64`.
+  target reproduces it. It predates the re-timing of the quadtree, neighbor
+  manager, predictor and RDO datapath, and its 4×4 fast-path and RDO output
+  stage rows were not recounted after their later changes. The quadtree's
+  16 held reconstruction banks of 64 × 40 bits are built from flops by the
+  RAM wrapper, because each is below its 4,096-bit limit, at about
+  1,890 µm² each against 229 µm² for one `fakeregfile_64x64`.
 - The 4×4 loop misses its budget of 40 cycles: its median is 63 (8-bit) and 66 (10-bit) cycles in `perf_4k_two_rows`, and its maximum over the throughput runs is 134 (8-bit) and 99 (10-bit) cycles (`make test-tb-long`). Its steps
   add up to 36 cycles in the 8-bit variant and 37 in the 10-bit variant
   (design review DR-28), the commit register, the held open and the
